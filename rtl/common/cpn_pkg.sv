@@ -1,0 +1,450 @@
+// Capelin-PSN shared definitions
+
+package cpn_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Limits
+  // ---------------------------------------------------------------------------
+
+  localparam int MAX_NODES = 64;
+  localparam int MAX_CHANNELS = 32;
+  localparam int MAX_MACROS = 512;
+  localparam int MAX_GEOM_TYPES = 4;
+  localparam int MACROS_PER_ENGINE = 32;
+  localparam int MAX_ENGINES = MAX_MACROS / MACROS_PER_ENGINE;
+  localparam int MAX_LOG_DEPTH = 16;
+  localparam int MAX_PAYLOAD_WORDS = 1024;
+  localparam int MAILBOX_WORDS = 256;
+  localparam int MAX_SPARE_COLS = 4;
+  localparam int MAX_SPARE_ROWS = 2;
+  localparam int MAX_MEM_WIDTH = 144;
+  localparam int MAX_RAW_WIDTH = MAX_MEM_WIDTH + MAX_SPARE_COLS;
+  localparam int MAX_MEM_DEPTH = 16384;
+  localparam int MAX_COL_MUX = 16;
+  localparam int MEM_ADDR_W = 14;
+  localparam int RAW_ADDR_W = 15;
+  localparam int ROW_ADDR_W = 12;
+  localparam int IO_INDEX_W = 8;
+  localparam int MAX_CAPTURE = 16;
+  localparam int MAX_CHAIN = 65536;
+
+  localparam int WORD_W = 32;
+  localparam int SEQ_W = 16;
+  localparam int LEN_W = 11;
+  localparam int NODE_W = 6;
+  localparam int MACRO_W = 9;
+  localparam int FRAME_W = 13;
+  localparam int PATTERN_W = 16;
+  localparam int SHIFT_W = 16;
+
+  // Quiet cycles after a capture marker on top of the longest capture window
+  localparam int CAPTURE_MARGIN = 4;
+
+  // Header sync byte
+  localparam logic [7:0] SYNC_BYTE = 8'hC5;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [0:0] {
+    BUILD_GROUND = 1'b0,
+    BUILD_FLIGHT = 1'b1
+  } cpn_build_e;
+
+  // One macro geometry. depth is a power of two.
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned col_mux;
+    int unsigned spare_cols;
+    int unsigned spare_rows;
+    bit          mirror;
+  } cpn_geom_t;
+
+  typedef struct packed {
+    cpn_build_e                                  build;
+    int unsigned                                 num_nodes;
+    int unsigned                                 bus_width;
+    int unsigned                                 channels;
+    int unsigned                                 log_depth;
+    int unsigned                                 num_macros;
+    cpn_geom_t [MAX_GEOM_TYPES-1:0]              geom;
+    logic [MAX_MACROS-1:0][1:0]                  macro_type;
+    logic [31:0]                                 idcode;
+  } cpn_cfg_t;
+
+  localparam cpn_geom_t GEOM_SMALL = '{
+    depth: 64,
+    width: 8,
+    col_mux: 4,
+    spare_cols: 1,
+    spare_rows: 0,
+    mirror: 1'b0
+  };
+
+  localparam cpn_geom_t GEOM_MID = '{
+    depth: 1024,
+    width: 39,
+    col_mux: 8,
+    spare_cols: 2,
+    spare_rows: 1,
+    mirror: 1'b1
+  };
+
+  localparam cpn_geom_t GEOM_LARGE = '{
+    depth: 16384,
+    width: 144,
+    col_mux: 16,
+    spare_cols: 4,
+    spare_rows: 2,
+    mirror: 1'b1
+  };
+
+  localparam cpn_geom_t GEOM_WIDE = '{
+    depth: 256,
+    width: 72,
+    col_mux: 4,
+    spare_cols: 4,
+    spare_rows: 2,
+    mirror: 1'b0
+  };
+
+  // Default: four cores, four macros, one of each geometry
+  localparam cpn_cfg_t CPN_CFG_DEFAULT = '{
+    build: BUILD_GROUND,
+    num_nodes: 4,
+    bus_width: 32,
+    channels: 8,
+    log_depth: 8,
+    num_macros: 4,
+    geom: '{GEOM_WIDE, GEOM_LARGE, GEOM_MID, GEOM_SMALL},
+    macro_type: {{(MAX_MACROS - 4) {2'd0}}, 2'd3, 2'd2, 2'd1, 2'd0},
+    idcode: 32'h1CA5_E001
+  };
+
+  // ---------------------------------------------------------------------------
+  // Configuration helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned cpn_num_engines(input cpn_cfg_t cfg);
+    return (cfg.num_macros + MACROS_PER_ENGINE - 1) / MACROS_PER_ENGINE;
+  endfunction
+
+  function automatic cpn_geom_t cpn_macro_geom(input cpn_cfg_t cfg, input int unsigned macro);
+    return cfg.geom[cfg.macro_type[macro]];
+  endfunction
+
+  // Raw words: logical depth plus the spare rows at the top
+  function automatic int unsigned cpn_raw_depth(input cpn_geom_t geom);
+    return geom.depth + geom.spare_rows * geom.col_mux;
+  endfunction
+
+  function automatic int unsigned cpn_raw_width(input cpn_geom_t geom);
+    return geom.width + geom.spare_cols;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packets
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    PKT_STREAM       = 4'h1,
+    PKT_CONFIG       = 4'h2,
+    PKT_REPAIR       = 4'h3,
+    PKT_MBIST        = 4'h4,
+    PKT_CONTROL      = 4'h5,
+    PKT_ACK          = 4'h8,
+    PKT_ERROR        = 4'h9,
+    PKT_STATUS       = 4'hA,
+    PKT_FAIL_LOG     = 4'hB,
+    PKT_MBIST_RESULT = 4'hC
+  } cpn_pkt_type_e;
+
+  // Header word 0 is bits [63:32] and goes first on the port
+  typedef struct packed {
+    logic [7:0]        sync;
+    cpn_pkt_type_e     ptype;
+    logic              rs;
+    logic [3:0]        t_minus1;
+    logic              ack_req;
+    logic [2:0]        reserved0;
+    logic [LEN_W-1:0]  length;
+    logic [SEQ_W-1:0]  seq;
+    logic [7:0]        reserved1;
+    logic [7:0]        crc8;
+  } cpn_hdr_t;
+
+  typedef enum logic [0:0] {
+    SRC_PORT    = 1'b0,
+    SRC_MAILBOX = 1'b1
+  } cpn_src_e;
+
+  typedef enum logic [3:0] {
+    CAUSE_NONE      = 4'h0,
+    CAUSE_HEADER    = 4'h1,
+    CAUSE_LENGTH    = 4'h2,
+    CAUSE_TYPE      = 4'h3,
+    CAUSE_SEQ       = 4'h4,
+    CAUSE_CRC       = 4'h5,
+    CAUSE_RS        = 4'h6,
+    CAUSE_RS_OFF    = 4'h7,
+    CAUSE_FRAMING   = 4'h8,
+    CAUSE_REFUSED   = 4'h9,
+    CAUSE_ABORTED   = 4'hA
+  } cpn_cause_e;
+
+  // CRC-8 over the 56 header bits ahead of the check byte, polynomial 0x07,
+  // initial value zero, most significant bit first
+  function automatic logic [7:0] cpn_crc8(input logic [55:0] bits);
+    logic [7:0] crc;
+    crc = 8'h00;
+    for (int i = 55; i >= 0; i--) begin
+      logic feedback;
+      feedback = crc[7] ^ bits[i];
+      crc = {crc[6:0], 1'b0};
+      if (feedback) crc = crc ^ 8'h07;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic cpn_hdr_ok(input cpn_hdr_t hdr);
+    return hdr.sync == SYNC_BYTE && hdr.reserved0 == '0 && hdr.reserved1 == '0 &&
+        hdr.crc8 == cpn_crc8(hdr[63:8]);
+  endfunction
+
+  function automatic logic cpn_type_is_ingress(input logic [3:0] ptype);
+    return ptype inside {PKT_STREAM, PKT_CONFIG, PKT_REPAIR, PKT_MBIST, PKT_CONTROL};
+  endfunction
+
+  // Data words of one RS codeword at correction capability t
+  function automatic int unsigned cpn_rs_data_words(input int unsigned t);
+    return (255 - 2 * t) / 4;
+  endfunction
+
+  // Parity words of one RS codeword, odd t padded with two zero symbols
+  function automatic int unsigned cpn_rs_parity_words(input int unsigned t);
+    return (2 * t + 3) / 4;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Committed packets from the buffer to the dispatcher and the units
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    cpn_pkt_type_e    ptype;
+    cpn_src_e         src;
+    logic             ack_req;
+    logic [LEN_W-1:0] length;
+    logic [SEQ_W-1:0] seq;
+  } cpn_pkt_desc_t;
+
+  // One payload word. A packet of length zero is a single beat with empty set.
+  typedef struct packed {
+    cpn_pkt_desc_t    desc;
+    logic             sop;
+    logic             eop;
+    logic             empty;
+    logic [WORD_W-1:0] data;
+  } cpn_pkt_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Responses from the units to the merger and the response framer
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [0:0] {
+    DEST_PORT    = 1'b0,
+    DEST_MAILBOX = 1'b1
+  } cpn_dest_e;
+
+  typedef struct packed {
+    cpn_pkt_type_e    ptype;
+    cpn_dest_e        dest;
+    logic [LEN_W-1:0] length;
+  } cpn_resp_desc_t;
+
+  typedef struct packed {
+    cpn_resp_desc_t    desc;
+    logic              sop;
+    logic              eop;
+    logic [WORD_W-1:0] data;
+  } cpn_resp_beat_t;
+
+  // ACK or ERROR request from the unit that applied, refused or dropped a packet
+  typedef struct packed {
+    cpn_pkt_desc_t desc;
+    logic          error;
+    cpn_cause_e    cause;
+    logic [15:0]   count_written;
+    logic [15:0]   count_skipped;
+  } cpn_ack_evt_t;
+
+  // ---------------------------------------------------------------------------
+  // Repair word and repair bus
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  en;
+    logic [IO_INDEX_W-1:0] io;
+  } cpn_spare_col_t;
+
+  typedef struct packed {
+    logic                  en;
+    logic [ROW_ADDR_W-1:0] row;
+  } cpn_spare_row_t;
+
+  typedef struct packed {
+    logic [1:0]                           reserved;
+    cpn_spare_row_t [MAX_SPARE_ROWS-1:0]  row;
+    cpn_spare_col_t [MAX_SPARE_COLS-1:0]  col;
+  } cpn_repair_word_t;
+
+  localparam logic [IO_INDEX_W-1:0] IO_BAD_SPARE = '1;
+  localparam logic [ROW_ADDR_W-1:0] ROW_BAD_SPARE = '1;
+
+  typedef enum logic [2:0] {
+    RB_LOAD       = 3'd0,
+    RB_RESTORE    = 3'd1,
+    RB_WRITE      = 3'd2,
+    RB_ADD_COLUMN = 3'd3,
+    RB_COMMIT     = 3'd4,
+    RB_READ       = 3'd5
+  } cpn_rb_op_e;
+
+  // Repair-bus writers, granted round robin
+  typedef enum logic [2:0] {
+    RB_SRC_LOADER   = 3'd0,
+    RB_SRC_PACKET   = 3'd1,
+    RB_SRC_BIRA     = 3'd2,
+    RB_SRC_SOFT     = 3'd3,
+    RB_SRC_REGS     = 3'd4
+  } cpn_rb_src_e;
+
+  localparam int RB_SOURCES = 5;
+
+  typedef struct packed {
+    cpn_rb_op_e             op;
+    cpn_rb_src_e            src;
+    logic [MACRO_W-1:0]     macro;
+    logic [IO_INDEX_W-1:0]  io;
+    cpn_repair_word_t       word;
+  } cpn_rb_req_t;
+
+  typedef enum logic [1:0] {
+    RB_OK          = 2'd0,
+    RB_NO_SPARE    = 2'd1,
+    RB_ALREADY     = 2'd2,
+    RB_NO_MACRO    = 2'd3
+  } cpn_rb_status_e;
+
+  typedef struct packed {
+    cpn_rb_src_e        src;
+    cpn_rb_op_e         op;
+    logic [MACRO_W-1:0] macro;
+    cpn_rb_status_e     status;
+    logic               modified;
+    logic               disagree;
+    cpn_repair_word_t   word;
+  } cpn_rb_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Macro ports
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                     en;
+    logic                     we;
+    logic [MEM_ADDR_W-1:0]    addr;
+    logic [MAX_MEM_WIDTH-1:0] wdata;
+  } cpn_mem_req_t;
+
+  typedef struct packed {
+    logic                     en;
+    logic                     we;
+    logic [RAW_ADDR_W-1:0]    addr;
+    logic [MAX_RAW_WIDTH-1:0] wdata;
+  } cpn_raw_req_t;
+
+  // Functional SECDED correctable error with the logical address and bit
+  typedef struct packed {
+    logic                  valid;
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [IO_INDEX_W-1:0] bit_index;
+  } cpn_ecc_event_t;
+
+  // ---------------------------------------------------------------------------
+  // MBIST broadcast and fail reports
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    BG_SOLID        = 2'd0,
+    BG_CHECKERBOARD = 2'd1,
+    BG_ROW_STRIPE   = 2'd2,
+    BG_COL_STRIPE   = 2'd3
+  } cpn_bg_e;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  we;
+    logic                  re;
+    logic [RAW_ADDR_W-1:0] addr;
+    cpn_bg_e               bg;
+    logic                  polarity;
+  } cpn_bist_op_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [ROW_ADDR_W:0]      row;
+    logic [3:0]               colsel;
+    logic [MAX_RAW_WIDTH-1:0] io_fail;
+  } cpn_bist_fail_t;
+
+  // Physical column of one IO at one column select; odd IOs mirrored
+  function automatic int unsigned cpn_phys_col(
+      input int unsigned io,
+      input int unsigned colsel,
+      input int unsigned col_mux,
+      input bit mirror
+  );
+    int unsigned select;
+    select = (mirror && io[0]) ? (col_mux - 1 - colsel) : colsel;
+    return io * col_mux + select;
+  endfunction
+
+  // Background value of one physical cell
+  function automatic logic cpn_bg_bit(
+      input cpn_bg_e bg,
+      input logic polarity,
+      input logic row_lsb,
+      input logic phys_col_lsb
+  );
+    logic value;
+    case (bg)
+      BG_SOLID:        value = 1'b0;
+      BG_CHECKERBOARD: value = row_lsb ^ phys_col_lsb;
+      BG_ROW_STRIPE:   value = row_lsb;
+      default:         value = phys_col_lsb;
+    endcase
+    return value ^ polarity;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  localparam int REG_ADDR_W = 12;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [WORD_W-1:0]     wdata;
+  } cpn_reg_req_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              error;
+    logic [WORD_W-1:0] rdata;
+  } cpn_reg_rsp_t;
+
+endpackage
