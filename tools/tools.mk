@@ -1,0 +1,26 @@
+# Simulator and synthesis commands
+#
+# Every command line of the simulator, synthesis, the router and the
+# equivalence checker is kept in this file, so the rest of the build names
+# only the make variables and functions below.
+
+SIMULATOR := poppy
+SYNTHESIS := gatesyn
+ROUTER := laypnr
+EQUIVALENCE := eqcheck
+
+# Run a testbench in the simulator: file list, C sources, top, seed, plusargs
+sim_run = $(SIMULATOR) sim -f $(1) $(2) --top $(3) --seed $(4) $(5)
+
+# Same, starting the named module from a random two-state value
+sim_run_random = $(SIMULATOR) sim -f $(1) $(2) --top $(3) --seed $(4) \
+  --two-state=random:$(4) --two-state-module $(5) $(6)
+
+# Read the whole design and refuse latches, loops, undriven and multiply driven nets
+elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches -f $(2)
+
+# Synthesize a top at the slow corner: top, file list, SDC, netlist, liberty files
+synth_run = $(SYNTHESIS) --top $(1) $(foreach lib,$(5),--lib $(lib)) --sdc $(3) \
+  --same-polarity --threads $(SYNTH_THREADS) -o $(4) -f $(2)
+
+SYNTH_THREADS ?= 8
