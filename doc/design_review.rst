@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan of Capelin-PSN was reviewed against the requirements before any
+design work, by readers who had no part in it. They worked concrete cases
+through the plan and recomputed its budgets. A second reading of the plan
+added the cases S1 to S6. Each finding below has its failing case, its
+severity, the fix now in the design or the reason for none, and the test or
+run that covers it. A test named here is a case of ``make test`` unless the
+table says otherwise.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Back-to-back RS packets at t = 16. The verdict of packet n comes about
+       100 cycles after its last word, so a sequence check at the header of
+       n + 1 either drops every clean n + 1 or applies it ahead of n.
+     - high
+     - The sequence number is compared at the verdict, in packet order,
+       against the committed expected number, which only accepted packets
+       advance.
+     - to be filled
+   * - R2
+     - Ground build, an RS packet at t = 16 followed at once by an RS-off
+       packet. The second body bypasses the decoder and interleaves with the
+       first one's last codeword.
+     - high
+     - Bodies leave the decoder stage in packet order. An RS-off body waits
+       until the decoder has drained.
+     - to be filled
+   * - R3
+     - An MBIST packet finds its engine busy after later packets were
+       committed. Dropping it there breaks go-back-N.
+     - high
+     - After the verdict a packet is applied, waits or is refused with
+       REFUSED, which is not a request to go back.
+     - to be filled
+   * - R4
+     - A short mailbox STREAM lands in the middle of a port pattern and moves
+       every later bit.
+     - high
+     - Register ``NET_OWNER`` names the source that owns the network. STREAM
+       and CONFIG from the other source are refused.
+     - to be filled
+   * - R5
+     - A CONFIG right after a capture marker deactivates a host four cycles
+       into its 16-cycle capture window.
+     - high
+     - After a capture marker the root sends nothing for G cycles of the
+       configuration the pattern ran with.
+     - to be filled
+   * - R6
+     - On a 64-node chain a status request right after the last STREAM is
+       answered before the far hosts have compared.
+     - medium
+     - CONTROL waits until the network has drained, plus the logging
+       latency.
+     - to be filled
+   * - R7
+     - An MBIST run with apply sent just after reset writes a repair that the
+       boot LOAD then overwrites.
+     - high
+     - Only the loader is granted on the repair bus until ``repair_ready``.
+       MBIST and REPAIR packets wait for it.
+     - to be filled
+   * - R8
+     - Soft repair switches reads to a spare column that holds stale data.
+     - high
+     - ADD_COLUMN enables the spare for writes only. Reads switch at a later
+       scrub pass (see S1).
+     - to be filled
+   * - R9
+     - A spare found bad is later taken as the lowest free spare.
+     - medium
+     - A bad spare is a disabled field whose index is all ones, never free.
+     - to be filled
+   * - R10
+     - Line defects that also hit spares are reported unrepairable where an
+       exhaustive search finds a repair.
+     - medium
+     - A repair is valid when every logical cell maps to a physical cell
+       without a fail. Fails in spares are kept.
+     - to be filled
+   * - R11
+     - 64 hosts overflowing a log of depth 8 in one pattern need 1,089
+       payload words.
+     - medium
+     - A pattern's log spans several FAIL_LOG packets with a last-packet
+       flag.
+     - to be filled
+   * - R12
+     - The mailbox must hold a whole packet, which flops cannot do for 1,179
+       words.
+     - medium
+     - Mailbox buffers of 256 words each way behind the RAM wrapper. Longer
+       packets are dropped with a length error.
+     - to be filled
+   * - R13
+     - 512 LOADs from a 32-bit image RAM take 1,024 reads and bring the boot
+       load near 5,860 cycles.
+     - medium
+     - The image RAM is 512 x 64, one LOAD a cycle, about 5,350 cycles.
+     - not built: the repair loader is later work
+   * - S1
+     - ADD_COLUMN a moment before a scrub pass. That pass commits the spare,
+       so reads move to it long before every word has been rewritten.
+     - high
+     - The first COMMIT after ADD_COLUMN only marks the spare as aged, and
+       the next one switches reads. The pending and aged bits are voted
+       registers.
+     - to be filled
+   * - S2
+     - Synthesis merges the three identical copies of a voted register into
+       one flop. A synthesis run of ``cpn_tmr_reg`` without the keep
+       attribute gave 8 registers for an 8-bit register instead of 24.
+     - high
+     - Every copy carries the keep attribute, which synthesis honours (24
+       registers for 8 bits). ``make synth`` counts the copies in the
+       netlist.
+     - to be filled
+   * - S3
+     - One bad bit in the plain OTP image header makes every boot reject the
+       image, so no macro is repaired.
+     - high
+     - The loader takes type, t, length and sequence number from the
+       configuration, ignores the stored header and computes CRC-32 over
+       that constant header and the decoded payload.
+     - not built: the repair loader is later work. The rule is in the
+       specification.
+   * - S4
+     - An MBIST packet for a free engine replaces the March program of
+       another engine that is still running.
+     - high
+     - A packet that loads a program waits until every engine and analyzer
+       is idle.
+     - to be filled
+   * - S5
+     - A port that stops in the middle of a packet blocks the mailbox, the
+       fallback path.
+     - medium
+     - ``PORT_CTRL.ABORT`` drops the unfinished port packet and keeps the
+       port out of arbitration while set.
+     - to be filled
+   * - S6
+     - The network owner changes while a pattern is partly sent, and the new
+       owner's STREAM continues the old pattern.
+     - high
+     - to be filled
+     - to be filled
+
+Budgets
+-------
+
+The reviewers recomputed the budgets and found them to hold: CRC-only
+efficiency of 1,024 / 1,027 = 99.7%, RS efficiency at t = 16 of 1,024 / 1,179
+= 86.9%, a key equation of about 34 cycles within the shortest full-rate
+codeword, a delay buffer peak near 100 of 256 words, and a miscorrection
+chance of about 2 x 10^-5 at t = 8. No path was found that clearly cannot
+close at 320 MHz.

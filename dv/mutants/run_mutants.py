@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""Run the mutant table
+
+Each row is applied to its own copy of the tracked tree and the row's test
+target is run there. A mutant is killed when the test reports a failing case
+or its cycle watchdog fires. A copy that does not build or a wall-clock
+time-out is no kill. Rows with a written waiver may survive, at most two.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+CASE = re.compile(r"^(PASS|FAIL) \S+", re.MULTILINE)
+
+
+def copy_tree(destination):
+    if os.path.exists(destination):
+        shutil.rmtree(destination)
+    files = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
+                           check=True).stdout.split()
+    for path in files:
+        target = os.path.join(destination, path)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(path, target)
+
+
+def run_row(row, root, timeout):
+    work = os.path.join(root, row["id"])
+    copy_tree(work)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line-gone", ""
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    log_path = os.path.join(work, "mutant.log")
+    try:
+        with open(log_path, "w") as log:
+            subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
+                           stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", log_path
+    with open(log_path, errors="replace") as handle:
+        text = handle.read()
+    cases = CASE.findall(text)
+    if "FAIL" in cases or "watchdog" in text.lower():
+        return row, "killed", log_path
+    if not cases:
+        return row, "no-build", log_path
+    return row, "survived", log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--units", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--root", default="build/mutants")
+    args = parser.parse_args()
+
+    units = set(args.units.split())
+    with open(args.table) as handle:
+        rows = [row for row in csv.DictReader(handle) if row["unit"] in units]
+    if not rows:
+        print("No mutant rows for the units given")
+        print("0 passed, 1 failed")
+        return 1
+
+    print(f"Running {len(rows)} mutants of units {' '.join(sorted(units))}", flush=True)
+    killed = waived = bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, row, args.root, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, log = future.result()
+            label = f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
+            if outcome == "killed":
+                killed += 1
+                print(f"PASS mutant-{row['id']} killed by {row['test']} ({label})", flush=True)
+            elif outcome == "survived" and row["waiver"]:
+                waived += 1
+                print(f"PASS mutant-{row['id']} survived, waived: {row['waiver']} ({label})",
+                      flush=True)
+            else:
+                bad += 1
+                print(f"FAIL mutant-{row['id']} {outcome} ({label}) log {log}", flush=True)
+    if waived > 2:
+        print(f"FAIL mutant-waivers {waived} waived, at most two allowed")
+        bad += 1
+    print(f"{killed + waived} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
