@@ -447,4 +447,180 @@ package cpn_pkg;
     logic [WORD_W-1:0] rdata;
   } cpn_reg_rsp_t;
 
+  // ---------------------------------------------------------------------------
+  // Packet path
+  // ---------------------------------------------------------------------------
+
+  // ERROR events carry the source's expected sequence number in count_written
+  // and the words discarded by a hunt in count_skipped.
+
+  // Request from the dispatcher to the response builder: an ACK or ERROR
+  // event, or a STATUS response with the values taken when it was applied
+  typedef struct packed {
+    logic                 status;
+    cpn_ack_evt_t         evt;
+    logic [MAX_NODES-1:0] sticky;
+    logic [WORD_W-1:0]    status_word;
+    logic [WORD_W-1:0]    seq_word;
+  } cpn_ctl_req_t;
+
+  // Link status for the registers; counters saturate
+  typedef struct packed {
+    logic [SEQ_W-1:0] expected_port;
+    logic [SEQ_W-1:0] expected_mailbox;
+    logic [15:0]      err_header;
+    logic [15:0]      err_length;
+    logic [15:0]      err_type;
+    logic [15:0]      err_seq;
+    logic [15:0]      err_crc;
+    logic [15:0]      err_rs;
+    logic [15:0]      err_framing;
+    logic [15:0]      err_refused;
+    logic [15:0]      err_aborted;
+  } cpn_link_status_t;
+
+  // One ingress packet from the framer's header stage to its verdict stage.
+  // A packet dropped at its header carries early_cause and has no body in
+  // the decoder; hunt asks for an ERROR HEADER ahead of the packet.
+  typedef struct packed {
+    cpn_pkt_desc_t     desc;
+    logic [63:0]       header;
+    cpn_cause_e        early_cause;
+    logic              hunt;
+    logic [15:0]       hunt_count;
+  } cpn_frm_info_t;
+
+  // ---------------------------------------------------------------------------
+  // Scan network
+  // ---------------------------------------------------------------------------
+
+  // Cycles from a capture marker leaving the last node until every host has
+  // logged the pattern's last compare
+  localparam int NET_LOG_LATENCY = 6;
+
+  // Host log read: item 0 is the host word, 2e+1 and 2e+2 are entry e
+  localparam int LOG_ITEM_W = 6;
+
+  typedef enum logic [1:0] {
+    NET_IDLE   = 2'd0,
+    NET_DATA   = 2'd1,
+    NET_MARKER = 2'd2,
+    NET_CONFIG = 2'd3
+  } cpn_net_kind_e;
+
+  // Voted configuration of one node
+  typedef struct packed {
+    logic                    active;
+    logic                    compare;
+    logic [4:0]              channels_minus1;
+    logic [FRAME_W-1:0]      slot_offset;
+    logic [SHIFT_W-1:0]      length_minus1;
+    logic [3:0]              capture_minus1;
+    logic [MAX_CHANNELS-1:0] capture_ce_mask;
+  } cpn_node_cfg_t;
+
+  // Data word: frame_pos is the frame position of data bit 0, bits at and
+  // above split belong to the next frame, frames_left counts the frames of
+  // the pattern after the one holding bit 0
+  typedef struct packed {
+    logic               first;
+    logic               bank;
+    logic [SHIFT_W-1:0] frames_left;
+    logic [FRAME_W-1:0] frame_pos;
+    logic [5:0]         split;
+    logic [WORD_W-1:0]  data;
+  } cpn_net_data_t;
+
+  // Configuration record, or the end-of-configuration marker when last is set
+  typedef struct packed {
+    logic              last;
+    logic              clear_others;
+    logic [NODE_W-1:0] node;
+    cpn_node_cfg_t     cfg;
+  } cpn_net_config_t;
+
+  localparam int NET_PAYLOAD_W = $bits(cpn_net_config_t);
+
+  // Marker payload is the pattern number
+  typedef struct packed {
+    cpn_net_kind_e            kind;
+    logic [NET_PAYLOAD_W-1:0] payload;
+  } cpn_net_bus_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [NODE_W-1:0]     host;
+    logic                  bank;
+    logic [LOG_ITEM_W-1:0] item;
+  } cpn_log_req_t;
+
+  // ---------------------------------------------------------------------------
+  // MBIST
+  // ---------------------------------------------------------------------------
+
+  localparam int MARCH_ELEMS = 16;
+  localparam int MARCH_OPS = 6;
+  localparam int ELEM_INDEX_W = 4;
+  localparam int ENGINE_W = 4;
+  localparam int ENGINE_MACRO_W = 5;
+
+  typedef enum logic [1:0] {
+    MARCH_R0 = 2'd0,
+    MARCH_R1 = 2'd1,
+    MARCH_W0 = 2'd2,
+    MARCH_W1 = 2'd3
+  } cpn_march_op_e;
+
+  // One March element as carried in the MBIST packet
+  typedef struct packed {
+    logic [11:0]                     reserved_hi;
+    cpn_march_op_e [MARCH_OPS-1:0]   ops;
+    logic                            reserved_lo;
+    logic                            polarity;
+    cpn_bg_e                         bg;
+    logic [2:0]                      ops_minus1;
+    logic                            down;
+  } cpn_march_elem_t;
+
+  // Run command of one engine
+  typedef struct packed {
+    logic                         serial;
+    logic                         repaired;
+    logic                         apply;
+    logic [MACROS_PER_ENGINE-1:0] macro_mask;
+  } cpn_mbist_cmd_t;
+
+  // Outcome of the analyzer for one macro
+  typedef struct packed {
+    logic             failed;
+    logic             repairable;
+    logic             overflow;
+    logic             applied;
+    cpn_repair_word_t word;
+  } cpn_bira_result_t;
+
+  // One MBIST_RESULT packet from an engine
+  typedef struct packed {
+    logic [ENGINE_W-1:0]          engine;
+    logic                         serial;
+    logic                         repaired;
+    logic                         apply;
+    logic                         last;
+    logic [MACRO_W-1:0]           macro;
+    logic                         analyzed;
+    logic                         repairable;
+    logic                         applied;
+    logic                         overflow;
+    logic [MACROS_PER_ENGINE-1:0] fail;
+    cpn_repair_word_t             word;
+  } cpn_mbist_report_t;
+
+  // ---------------------------------------------------------------------------
+  // Registers, TAP and mailbox
+  // ---------------------------------------------------------------------------
+
+  // Mailbox word and packet counts
+  localparam int MBX_LEVEL_W = $clog2(MAILBOX_WORDS) + 1;
+  localparam int MBX_PACKETS_W = 8;
+
 endpackage
