@@ -23,4 +23,10 @@ elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches -f $(2)
 synth_run = $(SYNTHESIS) --top $(1) $(foreach lib,$(5),--lib $(lib)) --sdc $(3) \
   --same-polarity --threads $(SYNTH_THREADS) -o $(4) -f $(2)
 
+# Synthesize a top with the script, write its reports and fail on negative
+# setup slack: top, file lists, SDC, output folder, liberty files, black boxes,
+# top parameters
+synth_script = $(SYNTHESIS) tools/synth.tcl top=$(1) files="$(2)" sdc=$(3) out=$(4) \
+  libs="$(5)" blackbox="$(6)" params="$(7)" threads=$(SYNTH_THREADS)
+
 SYNTH_THREADS ?= 8

@@ -1,0 +1,110 @@
+# Synthesis of one top at one corner
+#
+# Run as: gatesyn tools/synth.tcl top=T files="a.f b.sv" sdc=S out=DIR libs="L.." \
+#           [blackbox="M.."] [params="NAME=VALUE.."] [threads=N] [effort=E] [goal=G]
+# Writes into DIR: netlist.v, removed.txt, results.txt, estimate.txt,
+# paths.txt, cells.txt and timing.txt. Exits 1 on negative setup slack
+# by the estimate of the layout.
+
+# Parse the words of the command line
+array set opt {blackbox {} params {} threads 4 effort medium goal balanced}
+foreach word $argv {
+  set split_at [string first = $word]
+  if {$split_at < 1} {
+    puts stderr "synth.tcl: expected NAME=VALUE, got '$word'"
+    exit 2
+  }
+  set opt([string range $word 0 [expr {$split_at - 1}]]) [string range $word [expr {$split_at + 1}] end]
+}
+foreach required {top files sdc out libs} {
+  if {![info exists opt($required)]} {
+    puts stderr "synth.tcl: missing $required="
+    exit 2
+  }
+}
+file mkdir $opt(out)
+
+# Expand file lists into source files
+proc source_files {words} {
+  set files {}
+  foreach word $words {
+    if {[string match *.f $word]} {
+      set channel [open $word r]
+      foreach line [split [read $channel] \n] {
+        set line [string trim [regsub {//.*$|#.*$} $line {}]]
+        if {$line ne {}} {
+          lappend files $line
+        }
+      }
+      close $channel
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
+
+# Read libraries and sources
+set_thread_count $opt(threads)
+foreach lib $opt(libs) {
+  read_liberty $lib
+}
+set rtl_options [list -top $opt(top) -ignore_assertions]
+foreach module $opt(blackbox) {
+  lappend rtl_options -blackbox $module
+}
+foreach param $opt(params) {
+  lappend rtl_options -parameter $param
+}
+read_rtl {*}$rtl_options {*}[source_files $opt(files)]
+
+# Keep register polarity so that register names and values match the RTL
+set_design_rules -same_polarity
+
+read_sdc $opt(sdc)
+synthesize -effort $opt(effort) -goal $opt(goal) -removed $opt(out)/removed.txt
+
+# Write the netlist and reports
+write_netlist $opt(out)/netlist.v
+report_results > $opt(out)/results.txt
+report_estimate -path_count 4 > $opt(out)/estimate.txt
+report_checks -path_count 20 > $opt(out)/paths.txt
+report_cell_usage > $opt(out)/cells.txt
+
+# Summarize setup timing; hold is left to layout. The estimate times the
+# layout (wires, clock tree, buffering) and decides; the ideal-clock figure
+# of the results has no repair of wide nets and is kept for reference.
+set estimate_slack 1e30
+set period_reached {}
+set channel [open $opt(out)/estimate.txt r]
+foreach line [split [read $channel] \n] {
+  if {$period_reached eq {} && [regexp {^Module \S+: period ([0-9.]+)} $line -> period]} {
+    set period_reached $period
+  }
+  if {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)} $line -> from to slack]} {
+    if {$slack < $estimate_slack} {
+      set estimate_slack $slack
+      set worst_path "$from -> $to"
+    }
+  }
+}
+close $channel
+set ideal_slack [worst_slack -max]
+set total [total_negative_slack -max]
+set summary [open $opt(out)/timing.txt w]
+puts $summary "top $opt(top)"
+puts $summary "cells [llength [get_cells *]]"
+puts $summary "period_estimate $period_reached"
+puts $summary "setup_slack_estimate $estimate_slack"
+if {[info exists worst_path]} {
+  puts $summary "worst_path_estimate $worst_path"
+}
+puts $summary "setup_slack_ideal_clock $ideal_slack"
+puts $summary "total_negative_slack_ideal_clock $total"
+close $summary
+puts "synth.tcl: $opt(top) setup slack $estimate_slack ps by the layout estimate, $ideal_slack ps with ideal clocks"
+
+if {$estimate_slack < 0} {
+  puts stderr "synth.tcl: $opt(top) misses the clock by [expr {-$estimate_slack}] ps"
+  exit 1
+}
