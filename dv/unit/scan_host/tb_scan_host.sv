@@ -1,0 +1,442 @@
+// Scan host testbench
+
+`timescale 1ns / 1ps
+
+`ifndef TB_BUS
+`define TB_BUS 32
+`endif
+`ifndef TB_CHANNELS
+`define TB_CHANNELS 32
+`endif
+`ifndef TB_DEPTH
+`define TB_DEPTH 4
+`endif
+
+module tb_scan_host;
+  import cpn_pkg::*;
+  import scan_model_pkg::*;
+
+  localparam int BUS = `TB_BUS;
+  localparam int CHANNELS = `TB_CHANNELS;
+  localparam int DEPTH = `TB_DEPTH;
+  localparam int INDEX = 5;
+  localparam int HOST_LATENCY = 2;
+
+  function automatic cpn_cfg_t make_cfg();
+    cpn_cfg_t cfg;
+    cfg = CPN_CFG_DEFAULT;
+    cfg.num_nodes = INDEX + 1;
+    cfg.bus_width = BUS;
+    cfg.channels = CHANNELS;
+    cfg.log_depth = DEPTH;
+    return cfg;
+  endfunction
+
+  localparam cpn_cfg_t CFG = make_cfg();
+
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  cpn_net_bus_t                          bus = '0;
+  cpn_node_cfg_t                         cfg = '0;
+  logic                                  sticky_clear = 1'b0;
+  logic                                  sticky_fail;
+  logic          [MAX_CHANNELS-1:0]      scan_in;
+  logic                                  scan_shift;
+  logic                                  scan_capture;
+  logic          [MAX_CHANNELS-1:0]      scan_ce;
+  logic          [MAX_CHANNELS-1:0]      scan_out = '0;
+  cpn_log_req_t                          log_req = '0;
+  logic          [      WORD_W-1:0]      log_word;
+  logic          [             1:0][4:0] log_count;
+
+  always #5 clk = !clk;
+
+  cpn_scan_host #(
+      .CFG  (CFG),
+      .INDEX(INDEX)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bus         (bus),
+      .cfg         (cfg),
+      .sticky_clear(sticky_clear),
+      .sticky_fail (sticky_fail),
+      .scan_in     (scan_in),
+      .scan_shift  (scan_shift),
+      .scan_capture(scan_capture),
+      .scan_ce     (scan_ce),
+      .scan_out    (scan_out),
+      .log_req     (log_req),
+      .log_word    (log_word),
+      .log_count   (log_count)
+  );
+
+  net_model_t         model;
+  core_t              core;
+  longint             cycle;
+  int                 errors;
+  int                 case_errors;
+  longint             shift_due       [$];
+  longint             window_due;
+  int                 window_length;
+  bit          [31:0] sample_in;
+  bit                 sample_shift;
+  bit                 sample_capture;
+  bit          [31:0] sample_ce;
+  int                 bubble_permille;
+  int unsigned        timing_state;
+
+  function automatic int unsigned timing_random(int unsigned range);
+    timing_state ^= timing_state << 13;
+    timing_state ^= timing_state >> 17;
+    timing_state ^= timing_state << 5;
+    return timing_state % range;
+  endfunction
+
+  function automatic void fail(string text);
+    if (case_errors < 10) $display("  error at cycle %0d: %s", cycle, text);
+    case_errors++;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Behavioral core
+  always @(negedge clk) begin
+    sample_in = scan_in;
+    sample_shift = scan_shift;
+    sample_capture = scan_capture;
+    sample_ce = scan_ce;
+  end
+
+  always @(posedge clk) begin
+    #1;
+    if (core != null && rst_n) begin
+      if (sample_shift) core.shift(sample_in, sample_ce);
+      if (sample_capture) core.capture(sample_ce);
+    end
+    scan_out = (core != null) ? core.outputs() : '0;
+  end
+
+  // Check strobes, their content and their cycle
+  always @(negedge clk) begin
+    event_t ev;
+    if (rst_n && model != null) begin
+      if (scan_shift && scan_capture) fail("shift inside the capture window");
+      if (scan_shift) begin
+        if (model.events[0].size() == 0 || model.events[0][0].kind != EV_SHIFT)
+          fail("unexpected shift");
+        else begin
+          ev = model.events[0].pop_front();
+          if (scan_in !== ev.scan_in || scan_ce !== ev.ce)
+            fail($sformatf(
+                 "pattern %0d shift %0d: scan_in %h ce %h, expected %h ce %h",
+                 ev.pattern,
+                 ev.index,
+                 scan_in,
+                 scan_ce,
+                 ev.scan_in,
+                 ev.ce
+                 ));
+          if (shift_due.size() == 0) fail("shift without a completing word");
+          else if (shift_due[0] != cycle)
+            fail($sformatf("shift in cycle %0d, expected %0d", cycle, shift_due[0]));
+          if (shift_due.size() != 0) void'(shift_due.pop_front());
+        end
+      end
+      if (scan_capture) begin
+        if (model.events[0].size() == 0 || model.events[0][0].kind != EV_CAPTURE)
+          fail("unexpected capture");
+        else begin
+          ev = model.events[0][0];
+          if (window_length == 0 && cycle != window_due)
+            fail($sformatf("window opens in cycle %0d, expected %0d", cycle, window_due));
+          if (scan_ce !== ev.ce) fail($sformatf("capture ce %h, expected %h", scan_ce, ev.ce));
+        end
+        window_length++;
+      end else if (window_length != 0) begin
+        ev = model.events[0].pop_front();
+        if (window_length != ev.capture)
+          fail($sformatf("window of %0d cycles, expected %0d", window_length, ev.capture));
+        window_length = 0;
+      end
+      if (!scan_shift && !scan_capture && scan_ce != 0) fail("ce outside shift and capture");
+    end
+  end
+
+  // Drive one pattern as the network would, with random idle cycles
+  task automatic drive_pattern(bit [31:0] words[$], int pattern);
+    int frames = model.frames;
+    int frame_bits = model.frame_bits;
+    int total = frames * frame_bits;
+    int count = (total + BUS - 1) / BUS;
+    host_cfg_t h = model.host[0];
+    int size = h.compare ? 3 * h.width : h.width;
+    int complete_word[$];
+    for (int f = 0; f < frames; f++) begin
+      if (h.active && f >= frames - h.length && h.offset + size <= frame_bits)
+        complete_word.push_back((f * frame_bits + h.offset + size - 1) / BUS);
+    end
+    for (int w = 0; w < count; w++) begin
+      cpn_net_data_t data;
+      int bit_index = w * BUS;
+      int pos = bit_index % frame_bits;
+      while (timing_random(
+          1000
+      ) < bubble_permille) begin
+        bus.kind = NET_IDLE;
+        @(posedge clk);
+        #1;
+      end
+      data = '0;
+      data.first = (w == 0);
+      data.bank = pattern[0];
+      data.frames_left = SHIFT_W'(frames - 1 - bit_index / frame_bits);
+      data.frame_pos = FRAME_W'(pos);
+      data.split = 6'((frame_bits - pos < BUS) ? frame_bits - pos : BUS);
+      for (int b = 0; b < BUS; b++) begin
+        int i = bit_index + b;
+        data.data[b] = (i < total) ? words[i/32][i%32] : 1'($urandom_range(0, 1));
+      end
+      bus.kind = NET_DATA;
+      bus.payload = NET_PAYLOAD_W'(data);
+      while (complete_word.size() != 0 && complete_word[0] == w) begin
+        shift_due.push_back(cycle + HOST_LATENCY);
+        void'(complete_word.pop_front());
+      end
+      @(posedge clk);
+      #1;
+    end
+    bus.kind = NET_MARKER;
+    bus.payload = NET_PAYLOAD_W'(pattern);
+    window_due = cycle + HOST_LATENCY;
+    @(posedge clk);
+    #1;
+    bus.kind = NET_IDLE;
+  endtask
+
+  // Read one bank of the log and compare it with the model's record
+  task automatic check_log(int pattern, packet_t expected);
+    bit [31:0] record[$];
+    int logged;
+    if (expected != null) begin
+      for (int i = 1; i < expected.words.size(); i++) record.push_back(expected.words[i]);
+      record[0][5:0] = 6'(INDEX);
+    end else begin
+      record.push_back(32'(INDEX));
+    end
+    if (log_count[pattern%2] != 5'(record[0][12:8]))
+      fail($sformatf(
+           "pattern %0d: %0d entries counted, expected %0d",
+           pattern,
+           log_count[pattern%2],
+           record[0][12:8]
+           ));
+    logged = record[0][12:8];
+    for (int item = 0; item <= 2 * logged; item++) begin
+      log_req = '{valid: 1'b1, host: NODE_W'(INDEX), bank: pattern[0], item: LOG_ITEM_W'(item)};
+      @(posedge clk);
+      #1;
+      log_req = '0;
+      if (log_word !== record[item])
+        fail($sformatf(
+             "pattern %0d log item %0d is %h, expected %h", pattern, item, log_word, record[item]));
+    end
+    // Another host's index reads zero
+    log_req = '{valid: 1'b1, host: NODE_W'(INDEX + 1), bank: pattern[0], item: '0};
+    @(posedge clk);
+    #1;
+    log_req = '0;
+    if (log_word !== '0) fail("log word driven for another host");
+  endtask
+
+  function automatic cpn_node_cfg_t node_cfg(host_cfg_t h);
+    cpn_node_cfg_t c;
+    c.active = h.active;
+    c.compare = h.compare;
+    c.channels_minus1 = 5'(h.width - 1);
+    c.slot_offset = FRAME_W'(h.offset);
+    c.length_minus1 = SHIFT_W'(h.length - 1);
+    c.capture_minus1 = 4'(h.capture - 1);
+    c.capture_ce_mask = h.ce_mask;
+    return c;
+  endfunction
+
+  // Run patterns under one configuration, reading each log during the next pattern
+  task automatic run_patterns(host_cfg_t h, int frames, int frame_bits, int count,
+                              int error_permille);
+    int ids[] = new[1];
+    host_cfg_t cfgs[] = new[1];
+    bit [31:0] scratch[$];
+    ids[0]  = 0;
+    cfgs[0] = h;
+    model.config_words(ids, cfgs, 1'b1, frames, frame_bits, scratch);
+    cfg = node_cfg(h);
+    // The end marker always passes the node a cycle ahead of the next word
+    @(posedge clk);
+    #1;
+    for (int p = 0; p < count; p++) begin
+      bit [31:0] words[$];
+      int pattern = model.pattern;
+      int logs_before = model.logs.size();
+      packet_t expected;
+      model.make_pattern(error_permille, 900, words);
+      expected = (model.logs.size() > logs_before) ? model.logs.pop_back() : null;
+      drive_pattern(words, pattern);
+      repeat (24) @(posedge clk);
+      #1;
+      check_log(pattern, expected);
+    end
+  endtask
+
+  task automatic start_case();
+    rst_n = 1'b0;
+    case_errors = 0;
+    shift_due = {};
+    window_length = 0;
+    bus = '0;
+    cfg = '0;
+    model = new(1, BUS, CHANNELS, DEPTH);
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+  endtask
+
+  task automatic end_case(string name);
+    repeat (30) @(posedge clk);
+    if (model.events[0].size() != 0)
+      fail($sformatf("%0d expected events never seen", model.events[0].size()));
+    if (shift_due.size() != 0) fail("completing words without a shift");
+    if (sticky_fail !== model.sticky[0])
+      fail($sformatf("sticky fail %0b, expected %0b", sticky_fail, model.sticky[0]));
+    #1 sticky_clear = 1'b1;
+    @(posedge clk);
+    #1 sticky_clear = 1'b0;
+    @(posedge clk);
+    #1;
+    if (sticky_fail !== 1'b0) fail("sticky fail survives the clear");
+    if (case_errors == 0)
+      $display("PASS %s (%0d shifts, %0d failing)", name, model.shift_count, model.fail_count);
+    else $display("FAIL %s (%0d errors)", name, case_errors);
+    errors += case_errors;
+  endtask
+
+  function automatic host_cfg_t random_host(int frames, int frame_bits);
+    host_cfg_t h;
+    h.active  = 1;
+    h.compare = $urandom_range(0, 3) != 0;
+    h.width   = $urandom_range(1, CHANNELS);
+    h.length  = $urandom_range(1, frames);
+    h.capture = $urandom_range(1, 16);
+    h.ce_mask = $urandom();
+    h.offset  = $urandom_range(0, frame_bits - (h.compare ? 3 : 1) * h.width);
+    return h;
+  endfunction
+
+  task automatic make_core(int max_length);
+    int lengths[] = new[CHANNELS];
+    foreach (lengths[c]) lengths[c] = $urandom_range(1, max_length);
+    core = new(CHANNELS, lengths);
+    model.attach_core(0, core.clone());
+  endtask
+
+  // Random frame sizes and slot positions, with and without bubbles
+  task automatic case_random(string name, int rounds, int bubbles);
+    start_case();
+    bubble_permille = bubbles;
+    make_core(24);
+    for (int r = 0; r < rounds; r++) begin
+      int frames = $urandom_range(1, 24);
+      int frame_bits = $urandom_range(3 * CHANNELS, 3 * CHANNELS + 70);
+      if (frame_bits < BUS) frame_bits = BUS + $urandom_range(0, 9);
+      run_patterns(random_host(frames, frame_bits), frames, frame_bits, 3, 60);
+    end
+    end_case(name);
+  endtask
+
+  // Frame of exactly B bits and a slot filling it
+  task automatic case_full_frame();
+    host_cfg_t h;
+    start_case();
+    bubble_permille = 0;
+    make_core(8);
+    h = random_host(8, BUS);
+    h.compare = 0;
+    h.width = (CHANNELS < BUS) ? CHANNELS : BUS;
+    h.offset = BUS - h.width;
+    h.length = 8;
+    run_patterns(h, 8, BUS, 3, 0);
+    h.offset = 0;
+    run_patterns(h, 8, BUS + 1, 2, 0);
+    end_case("full_frame_and_offsets");
+  endtask
+
+  // Log overflow, saturation limits and the two banks
+  task automatic case_overflow();
+    host_cfg_t h;
+    start_case();
+    bubble_permille = 100;
+    make_core(40);
+    h = random_host(40, 3 * CHANNELS + 5);
+    h.compare = 1;
+    h.length = 40;
+    run_patterns(h, 40, 3 * CHANNELS + 5, 4, 1000);
+    end_case("log_overflow");
+  endtask
+
+  // Chain longer than the pattern, slot past the frame end, inactive host
+  task automatic case_config_errors();
+    host_cfg_t h;
+    start_case();
+    bubble_permille = 0;
+    make_core(12);
+    h = random_host(6, 3 * CHANNELS + 8);
+    h.compare = 1;
+    h.length = 10;
+    run_patterns(h, 6, 3 * CHANNELS + 8, 2, 200);
+    h.offset = 10;
+    run_patterns(h, 6, 3 * CHANNELS + 8, 2, 200);
+    h.active = 0;
+    run_patterns(h, 6, 3 * CHANNELS + 8, 2, 200);
+    end_case("config_errors_and_inactive");
+  endtask
+
+  // Chain of 65,536 bits on one channel
+  task automatic case_long_chain();
+    host_cfg_t h;
+    int lengths[] = new[CHANNELS];
+    start_case();
+    bubble_permille = 0;
+    foreach (lengths[c]) lengths[c] = (c == 0) ? MAX_CHAIN : 1;
+    core = new(CHANNELS, lengths);
+    model.attach_core(0, core.clone());
+    h.active  = 1;
+    h.compare = 1;
+    h.width   = 1;
+    h.offset  = 0;
+    h.length  = MAX_CHAIN;
+    h.capture = 1;
+    h.ce_mask = 0;
+    run_patterns(h, MAX_CHAIN, BUS, 2, 1);
+    end_case("chain_65536");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    timing_state = 32'h9E37_79B9 ^ seed;
+    errors = 0;
+    cycle = 0;
+    $display("scan host testbench: B = %0d, %0d channels, log depth %0d, seed %0d", BUS, CHANNELS,
+             DEPTH, seed);
+    case_random("random_frames", 12, 0);
+    case_random("random_frames_with_bubbles", 12, 300);
+    case_full_frame();
+    case_overflow();
+    case_config_errors();
+    case_long_chain();
+    $display("scan host testbench done: %0d errors", errors);
+    if (errors != 0) $fatal(1, "scan host testbench failed");
+    $finish;
+  end
+
+endmodule

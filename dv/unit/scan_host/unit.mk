@@ -1,0 +1,42 @@
+# Scan host testbench, one build per bus width
+
+UNIT_TESTS += test-scan-host
+
+SCAN_HOST_DIR := $(BUILD)/test-scan-host
+SCAN_HOST_SOURCES := rtl/common/cpn_pkg.sv rtl/net/cpn_host_log.sv rtl/net/cpn_scan_host.sv \
+  dv/unit/scan_net/scan_model_pkg.sv dv/unit/scan_host/tb_scan_host.sv
+
+# name: bus channels depth seed
+SCAN_HOST_BUILDS := b32 b16 b8
+SCAN_HOST_b32 := 32 32 4 21
+SCAN_HOST_b16 := 16 3 16 22
+SCAN_HOST_b8 := 8 7 1 23
+
+scan_host_word = $(word $(2),$(SCAN_HOST_$(1)))
+
+.PRECIOUS: $(SCAN_HOST_DIR)/%/Vtb_scan_host
+
+$(SCAN_HOST_DIR)/%/Vtb_scan_host: $(SCAN_HOST_SOURCES)
+	@mkdir -p $(@D)
+	@echo "Building scan host testbench $*"
+	verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+	  -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	  +define+TB_BUS=$(call scan_host_word,$*,1) +define+TB_CHANNELS=$(call scan_host_word,$*,2) \
+	  +define+TB_DEPTH=$(call scan_host_word,$*,3) \
+	  --top-module tb_scan_host -Mdir $(@D) -CFLAGS -O1 -j 2 $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
+	  || (tail -30 $(@D)/build.log; exit 1)
+
+$(SCAN_HOST_DIR)/%.log: $(SCAN_HOST_DIR)/%/Vtb_scan_host
+	@echo "Running scan host testbench $*"
+	@set -o pipefail; timeout 300 $< +seed=$(call scan_host_word,$*,4) 2>&1 | sed 's/^\(PASS\|FAIL\) /\1 scan_host_$*_/' > $@.tmp; \
+	  status=$$?; cat $@.tmp; mv $@.tmp $@; \
+	  grep -q "scan host testbench done: 0 errors" $@ && ! grep -q "%Error" $@ && [ $$status -eq 0 ]
+
+test-scan-host: | $(LOGS)
+	@rm -f $(SCAN_HOST_BUILDS:%=$(SCAN_HOST_DIR)/%.log)
+	@$(MAKE) --no-print-directory -k $(SCAN_HOST_BUILDS:%=$(SCAN_HOST_DIR)/%.log); status=$$?; \
+	  cat $(SCAN_HOST_BUILDS:%=$(SCAN_HOST_DIR)/%.log) > $(LOGS)/test-scan-host.log 2>/dev/null; \
+	  for b in $(SCAN_HOST_BUILDS); do [ -f $(SCAN_HOST_DIR)/$$b.log ] || echo "FAIL scan_host_$$b (build or run failed)"; done; \
+	  exit $$status
+
+.PHONY: test-scan-host

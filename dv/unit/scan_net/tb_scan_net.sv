@@ -1,0 +1,807 @@
+// Scan network testbench
+
+`timescale 1ns / 1ps
+
+`ifndef TB_NODES
+`define TB_NODES 4
+`endif
+`ifndef TB_BUS
+`define TB_BUS 32
+`endif
+`ifndef TB_CHANNELS
+`define TB_CHANNELS 8
+`endif
+`ifndef TB_DEPTH
+`define TB_DEPTH 8
+`endif
+
+module tb_scan_net;
+  import cpn_pkg::*;
+  import scan_model_pkg::*;
+
+  localparam int NODES = `TB_NODES;
+  localparam int BUS = `TB_BUS;
+  localparam int CHANNELS = `TB_CHANNELS;
+  localparam int DEPTH = `TB_DEPTH;
+  localparam int CASE_CYCLES = 400000;
+
+  function automatic cpn_cfg_t make_cfg();
+    cpn_cfg_t cfg;
+    cfg = CPN_CFG_DEFAULT;
+    cfg.num_nodes = NODES;
+    cfg.bus_width = BUS;
+    cfg.channels = CHANNELS;
+    cfg.log_depth = DEPTH;
+    return cfg;
+  endfunction
+
+  localparam cpn_cfg_t CFG = make_cfg();
+
+  typedef struct {
+    cpn_pkt_beat_t beat;
+    bit            check_partial;
+    bit            partial;
+    bit            check_active;
+    bit            active;
+  } item_t;
+
+  typedef struct {
+    bit [31:0] word;
+    bit        partial;
+  } stream_word_t;
+
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  logic                              pkt_valid = 1'b0;
+  logic                              pkt_ready;
+  cpn_pkt_beat_t                     pkt = '0;
+  logic                              net_partial;
+  logic                              net_any_active;
+  logic                              net_drained;
+  logic                              sticky_clear = 1'b0;
+  logic           [   MAX_NODES-1:0] sticky_fail;
+  cpn_dest_e                         log_route = DEST_PORT;
+  logic                              log_valid;
+  logic                              log_ready = 1'b1;
+  cpn_resp_beat_t                    log;
+  logic           [MAX_CHANNELS-1:0] scan_in               [NODES];
+  logic                              scan_shift            [NODES];
+  logic                              scan_capture          [NODES];
+  logic           [MAX_CHANNELS-1:0] scan_ce               [NODES];
+  logic           [MAX_CHANNELS-1:0] scan_out              [NODES];
+
+  always #5 clk = !clk;
+
+  cpn_scan_net #(
+      .CFG(CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pkt_valid     (pkt_valid),
+      .pkt_ready     (pkt_ready),
+      .pkt           (pkt),
+      .net_partial   (net_partial),
+      .net_any_active(net_any_active),
+      .net_drained   (net_drained),
+      .sticky_clear  (sticky_clear),
+      .sticky_fail   (sticky_fail),
+      .log_route     (log_route),
+      .log_valid     (log_valid),
+      .log_ready     (log_ready),
+      .log           (log),
+      .scan_in       (scan_in),
+      .scan_shift    (scan_shift),
+      .scan_capture  (scan_capture),
+      .scan_ce       (scan_ce),
+      .scan_out      (scan_out)
+  );
+
+  // Test state
+  net_model_t            model;
+  core_t                 cores                        [NODES];
+  item_t                 items                        [    $];
+  stream_word_t          stream                       [    $];
+  int                    errors;
+  int                    case_errors;
+  longint                cycle;
+  int                    valid_gap_permille;
+  int                    ready_permille;
+  int                    seq;
+  bit                    running;
+  int                    window_length                [NODES];
+  int                    window_pattern               [NODES];
+  longint                window_start                 [NODES];
+  int                    window_gap                   [NODES];
+  longint                next_shift_floor             [NODES];
+  int                    first_open_host              [int];
+  longint                first_open_cycle             [int];
+  bit             [31:0] log_words                    [    $];
+  cpn_resp_desc_t        log_desc;
+  int                    logs_seen;
+  longint                first_accept;
+  longint                last_accept;
+  int                    accepted_words;
+
+  // Handshake timing draws from its own generator, so model data does not
+  // depend on how many cycles the design takes
+  int unsigned           timing_state = 32'h1234_5678;
+
+  function automatic int unsigned timing_random(int unsigned range);
+    timing_state ^= timing_state << 13;
+    timing_state ^= timing_state >> 17;
+    timing_state ^= timing_state << 5;
+    return timing_state % range;
+  endfunction
+
+  function automatic void fail(string text);
+    if (case_errors < 10) $display("  error at cycle %0d: %s", cycle, text);
+    case_errors++;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Behavioral cores: sample strobes mid-cycle, act just after the edge
+  bit [31:0] sample_in     [NODES];
+  bit        sample_shift  [NODES];
+  bit        sample_capture[NODES];
+  bit [31:0] sample_ce     [NODES];
+
+  always @(negedge clk) begin
+    for (int k = 0; k < NODES; k++) begin
+      sample_in[k] = scan_in[k];
+      sample_shift[k] = scan_shift[k];
+      sample_capture[k] = scan_capture[k];
+      sample_ce[k] = scan_ce[k];
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    for (int k = 0; k < NODES; k++) begin
+      if (cores[k] != null && rst_n) begin
+        if (sample_shift[k]) cores[k].shift(sample_in[k], sample_ce[k]);
+        if (sample_capture[k]) cores[k].capture(sample_ce[k]);
+      end
+      scan_out[k] = (cores[k] != null) ? cores[k].outputs() : '0;
+    end
+  end
+
+  // Check every strobe against the model
+  always @(negedge clk) begin
+    if (rst_n && running) begin
+      for (int k = 0; k < NODES; k++) check_host(k);
+    end
+  end
+
+  function automatic void check_host(int k);
+    event_t ev;
+    if (scan_shift[k] && scan_capture[k])
+      fail($sformatf("host %0d shifts inside its capture window", k));
+    if (scan_shift[k]) begin
+      if (model.events[k].size() == 0) begin
+        fail($sformatf("host %0d: unexpected shift", k));
+        return;
+      end
+      ev = model.events[k].pop_front();
+      if (ev.kind != EV_SHIFT)
+        fail($sformatf("host %0d: shift where a capture was expected (pattern %0d)", k, ev.pattern
+             ));
+      else if (scan_in[k] !== ev.scan_in || scan_ce[k] !== ev.ce)
+        fail($sformatf(
+             "host %0d pattern %0d shift %0d: scan_in %h ce %h, expected %h ce %h",
+             k,
+             ev.pattern,
+             ev.index,
+             scan_in[k],
+             scan_ce[k],
+             ev.scan_in,
+             ev.ce
+             ));
+      if (cycle < next_shift_floor[k])
+        fail($sformatf(
+             "host %0d: shift %0d cycles into the quiet gap (window at %0d, pattern %0d)",
+             k,
+             next_shift_floor[k] - cycle,
+             window_start[k],
+             window_pattern[k]
+             ));
+    end
+    if (scan_capture[k]) begin
+      if (model.events[k].size() == 0 || model.events[k][0].kind != EV_CAPTURE) begin
+        fail($sformatf("host %0d: unexpected capture", k));
+        return;
+      end
+      ev = model.events[k][0];
+      if (scan_ce[k] !== ev.ce)
+        fail($sformatf("host %0d: capture ce %h, expected %h", k, scan_ce[k], ev.ce));
+      if (window_length[k] == 0) begin
+        window_start[k]   = cycle;
+        window_pattern[k] = ev.pattern;
+        if (!first_open_host.exists(ev.pattern)) begin
+          first_open_host[ev.pattern]  = k;
+          first_open_cycle[ev.pattern] = cycle;
+        end else if (cycle - first_open_cycle[ev.pattern] != longint'(k - first_open_host[ev.pattern])) begin
+          fail($sformatf(
+               "host %0d window opens %0d cycles after host %0d",
+               k,
+               cycle - first_open_cycle[ev.pattern],
+               first_open_host[ev.pattern]
+               ));
+        end
+        next_shift_floor[k] = cycle + longint'(ev.index) + 1;
+      end
+      window_length[k]++;
+    end else if (window_length[k] != 0) begin
+      ev = model.events[k].pop_front();
+      if (window_length[k] != ev.capture)
+        fail($sformatf(
+             "host %0d pattern %0d: capture window of %0d cycles, expected %0d",
+             k,
+             ev.pattern,
+             window_length[k],
+             ev.capture
+             ));
+      window_length[k] = 0;
+    end
+    if (!scan_shift[k] && !scan_capture[k] && scan_ce[k] != 0)
+      fail($sformatf("host %0d: ce %h outside shift and capture", k, scan_ce[k]));
+  endfunction
+
+  // Collect FAIL_LOG packets
+  always @(negedge clk) begin
+    if (rst_n && running && log_valid && log_ready) begin
+      if (log.sop) begin
+        if (log_words.size() != 0) fail("FAIL_LOG start of packet inside a packet");
+        log_words = {};
+        log_desc  = log.desc;
+      end
+      if (log.desc != log_desc) fail("FAIL_LOG descriptor changes inside a packet");
+      log_words.push_back(log.data);
+      if (log.eop) begin
+        check_log();
+        log_words = {};
+      end
+    end
+  end
+
+  function automatic void check_log();
+    packet_t expected;
+    logs_seen++;
+    if (log_desc.ptype != PKT_FAIL_LOG) fail("FAIL_LOG with the wrong type");
+    if (int'(log_desc.length) != log_words.size())
+      fail($sformatf("FAIL_LOG length field %0d for %0d words", log_desc.length, log_words.size()));
+    if (model.logs.size() == 0) begin
+      fail($sformatf("unexpected FAIL_LOG for pattern %0d", log_words[0][15:0]));
+      return;
+    end
+    expected = model.logs.pop_front();
+    if (log_desc.dest != (expected.mailbox ? DEST_MAILBOX : DEST_PORT))
+      fail("FAIL_LOG to the wrong destination");
+    if (log_words.size() != expected.words.size()) begin
+      fail($sformatf(
+           "FAIL_LOG of pattern %0d has %0d words, expected %0d",
+           expected.words[0][15:0],
+           log_words.size(),
+           expected.words.size()
+           ));
+      return;
+    end
+    foreach (log_words[i]) begin
+      if (log_words[i] !== expected.words[i]) begin
+        fail($sformatf(
+             "FAIL_LOG pattern %0d word %0d is %h, expected %h",
+             expected.words[0][15:0],
+             i,
+             log_words[i],
+             expected.words[i]
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // Drive packets with random gaps and check the status signals
+  initial begin
+    bit fire;
+    item_t current;
+    forever begin
+      @(negedge clk);
+      fire = pkt_valid && pkt_ready;
+      @(posedge clk);
+      #1;
+      if (fire && items.size() != 0) begin
+        current = items.pop_front();
+        if (!current.beat.empty) begin
+          if (accepted_words == 0) first_accept = cycle;
+          last_accept = cycle;
+          accepted_words++;
+        end
+        fork
+          check_status(current);
+        join_none
+      end
+      if (rst_n && items.size() != 0 && (pkt_valid && !fire || timing_random(
+              1000
+          ) >= valid_gap_permille)) begin
+        pkt_valid = 1'b1;
+        pkt = items[0].beat;
+      end else begin
+        pkt_valid = 1'b0;
+      end
+      log_ready = (timing_random(1000) < ready_permille);
+    end
+  end
+
+  task automatic check_status(item_t it);
+    @(negedge clk);
+    if (it.check_partial && net_partial !== it.partial)
+      fail($sformatf("net_partial %0b after a STREAM word, expected %0b", net_partial, it.partial));
+    if (it.check_active && net_any_active !== it.active)
+      fail($sformatf("net_any_active %0b after CONFIG, expected %0b", net_any_active, it.active));
+    if (net_drained) fail("net_drained high just after a word was taken");
+  endtask
+
+  // Packet building
+  function automatic void add_packet(cpn_pkt_type_e ptype, bit [31:0] words[$], bit partial[$],
+                                     bit active_after);
+    cpn_pkt_desc_t desc;
+    desc.ptype = ptype;
+    desc.src = SRC_PORT;
+    desc.ack_req = 1'b0;
+    desc.length = LEN_W'(words.size());
+    desc.seq = SEQ_W'(seq++);
+    if (words.size() == 0) begin
+      items.push_back('{'{desc, 1'b1, 1'b1, 1'b1, 32'd0}, 0, 0, 0, 0});
+      return;
+    end
+    foreach (words[i]) begin
+      item_t it;
+      it.beat = '{desc, i == 0, i == words.size() - 1, 1'b0, words[i]};
+      it.check_partial = (ptype == PKT_STREAM);
+      it.partial = (ptype == PKT_STREAM) ? partial[i] : 1'b0;
+      it.check_active = (ptype == PKT_CONFIG) && (i == words.size() - 1);
+      it.active = active_after;
+      items.push_back(it);
+    end
+  endfunction
+
+  function automatic void flush_stream(int max_words);
+    while (stream.size() != 0) begin
+      bit [31:0] words[$];
+      bit partial[$];
+      int n = $urandom_range(1, max_words);
+      if ($urandom_range(0, 19) == 0) add_packet(PKT_STREAM, words, partial, 0);
+      for (int i = 0; i < n && stream.size() != 0; i++) begin
+        stream_word_t s = stream.pop_front();
+        words.push_back(s.word);
+        partial.push_back(s.partial);
+      end
+      add_packet(PKT_STREAM, words, partial, 0);
+    end
+  endfunction
+
+  function automatic void send_config(int ids[], host_cfg_t cfgs[], bit clear_others, int p, int f,
+                                      int max_words);
+    bit [31:0] words[$];
+    bit partial[$];
+    flush_stream(max_words);
+    model.config_words(ids, cfgs, clear_others, p, f, words);
+    add_packet(PKT_CONFIG, words, partial, model.any_active());
+  endfunction
+
+  function automatic void send_patterns(int count, int error_permille, int mask_permille);
+    repeat (count) begin
+      bit [31:0] words[$];
+      model.make_pattern(error_permille, mask_permille, words);
+      foreach (words[i]) stream.push_back('{words[i], i != words.size() - 1});
+    end
+  endfunction
+
+  // Random configuration with disjoint slots in random order
+  function automatic void random_config(int active_permille, int max_frames, bit straddle,
+                                        ref int ids[], ref host_cfg_t cfgs[], ref int frames,
+                                        ref int frame_bits);
+    int order[$];
+    int cursor = $urandom_range(0, 9);
+    host_cfg_t c;
+    ids = new[NODES];
+    cfgs = new[NODES];
+    frames = $urandom_range(1, max_frames);
+    for (int k = 0; k < NODES; k++) order.push_back(k);
+    order.shuffle();
+    foreach (order[i]) begin
+      int k = order[i];
+      c.active  = ($urandom_range(0, 999) < active_permille) || (k == order[0]);
+      c.compare = $urandom_range(0, 3) != 0;
+      c.width   = $urandom_range(1, CHANNELS);
+      c.offset  = cursor;
+      c.length  = $urandom_range(1, frames);
+      c.capture = $urandom_range(1, 16);
+      c.ce_mask = $urandom();
+      cursor += (c.compare ? 3 * c.width : c.width) + $urandom_range(0, 5);
+      ids[k]  = k;
+      cfgs[k] = c;
+    end
+    frame_bits = cursor + $urandom_range(0, straddle ? 40 : 3);
+    if (frame_bits < BUS) frame_bits = BUS + $urandom_range(0, 3);
+  endfunction
+
+  function automatic void make_cores(int max_length, bit exact);
+    for (int k = 0; k < NODES; k++) begin
+      int lengths[] = new[CHANNELS];
+      foreach (lengths[c]) lengths[c] = exact ? max_length : $urandom_range(1, max_length);
+      cores[k] = new(CHANNELS, lengths);
+      model.attach_core(k, cores[k].clone());
+    end
+  endfunction
+
+  // Reset, then run the queued packets to the end
+  task automatic start_case();
+    running = 1'b0;
+    rst_n = 1'b0;
+    items = {};
+    stream = {};
+    log_words = {};
+    case_errors = 0;
+    logs_seen = 0;
+    accepted_words = 0;
+    first_open_host.delete();
+    first_open_cycle.delete();
+    for (int k = 0; k < NODES; k++) begin
+      window_length[k] = 0;
+      next_shift_floor[k] = 0;
+    end
+    model = new(NODES, BUS, CHANNELS, DEPTH);
+    log_route = DEST_PORT;
+    valid_gap_permille = 0;
+    ready_permille = 1000;
+    repeat (4) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic finish_case(string name);
+    longint limit = cycle + CASE_CYCLES;
+    int quiet = 0;
+    bit drained_checked = 0;
+    running = 1'b1;
+    while (cycle < limit) begin
+      bit pending = (items.size() != 0) || (model.logs.size() != 0);
+      @(negedge clk);
+      for (int k = 0; k < NODES; k++) if (model.events[k].size() != 0) pending = 1;
+
+      // Once drained after the last word, every compare must show in the sticky fails
+      if (!drained_checked && items.size() == 0 && !pkt_valid && net_drained) begin
+        drained_checked = 1;
+        for (int k = 0; k < NODES; k++) begin
+          if (sticky_fail[k] !== model.sticky[k])
+            fail($sformatf(
+                 "host %0d: sticky fail %0b at the first drained cycle, expected %0b",
+                 k,
+                 sticky_fail[k],
+                 model.sticky[k]
+                 ));
+        end
+      end
+      quiet = (!pending && net_drained && !log_valid) ? quiet + 1 : 0;
+      if (quiet > 40) break;
+    end
+    if (cycle >= limit) fail("watchdog: the case did not finish");
+    for (int k = 0; k < NODES; k++) begin
+      if (model.events[k].size() != 0)
+        fail($sformatf("host %0d: %0d expected events never seen", k, model.events[k].size()));
+      if (sticky_fail[k] !== model.sticky[k])
+        fail($sformatf("host %0d: sticky fail %0b, expected %0b", k, sticky_fail[k], model.sticky[k]
+             ));
+    end
+    if (model.logs.size() != 0) fail($sformatf("%0d FAIL_LOG packets missing", model.logs.size()));
+    for (int k = NODES; k < MAX_NODES; k++)
+      if (sticky_fail[k] !== 1'b0) fail("sticky fail set above the node count");
+
+    // Clear the sticky fails
+    @(posedge clk);
+    #1 sticky_clear = 1'b1;
+    @(posedge clk);
+    #1 sticky_clear = 1'b0;
+    repeat (3) @(posedge clk);
+    if (sticky_fail != 0) fail("sticky fail survives the clear");
+    running = 1'b0;
+
+    if (case_errors == 0)
+      $display(
+          "PASS %s (%0d shifts, %0d failing shifts, %0d FAIL_LOG packets)",
+          name,
+          model.shift_count,
+          model.fail_count,
+          logs_seen
+      );
+    else $display("FAIL %s (%0d errors)", name, case_errors);
+    errors += case_errors;
+  endtask
+
+  // Cases
+  task automatic case_random(string name, int configs, int patterns, int max_frames, bit straddle,
+                             int max_packet, int gap_permille, int ready, int error_permille = 40);
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    start_case();
+    valid_gap_permille = gap_permille;
+    ready_permille = ready;
+    make_cores(max_frames, 0);
+    for (int i = 0; i < configs; i++) begin
+      random_config(700, max_frames, straddle, ids, cfgs, frames, frame_bits);
+      send_config(ids, cfgs, 1'b1, frames, frame_bits, max_packet);
+      send_patterns(patterns, error_permille, 900);
+    end
+    flush_stream(max_packet);
+    $display("  %s: %0d packet words queued", name, items.size());
+    finish_case(name);
+  endtask
+
+  // Active set changes between patterns on chains one bit apart
+  task automatic case_active_set();
+    host_cfg_t c;
+    int length = 9;
+    int frame_bits;
+    start_case();
+    valid_gap_permille = 200;
+    for (int k = 0; k < NODES; k++) begin
+      int lengths[] = new[CHANNELS];
+      foreach (lengths[i]) lengths[i] = length + (k % 2) - (i % 2);
+      cores[k] = new(CHANNELS, lengths);
+      model.attach_core(k, cores[k].clone());
+    end
+    for (int round = 0; round < 4; round++) begin
+      int ids[] = new[NODES];
+      host_cfg_t cfgs[] = new[NODES];
+      int cursor = 0;
+      for (int k = 0; k < NODES; k++) begin
+        c.active  = ((k + round) % 2 == 0) || (NODES == 1);
+        c.compare = 1;
+        c.width   = CHANNELS;
+        c.offset  = cursor;
+        c.length  = length + (k % 2);
+        c.capture = 1 + (k + round) % 16;
+        c.ce_mask = 32'hA5A5_5A5A >> round;
+        cursor += 3 * CHANNELS;
+        ids[k]  = k;
+        cfgs[k] = c;
+      end
+      frame_bits = (cursor < BUS) ? BUS : cursor;
+      send_config(ids, cfgs, round[0], length + 1, frame_bits + round, 5);
+      send_patterns(2, 60, 1000);
+    end
+    flush_stream(5);
+    finish_case("active_set_one_bit_chains");
+  endtask
+
+  // CONFIG right after a pattern deactivates a host with C = 16
+  task automatic case_capture_config();
+    host_cfg_t c;
+    int ids[];
+    host_cfg_t cfgs[];
+    int cursor = 0;
+    start_case();
+    make_cores(6, 0);
+    ids  = new[NODES];
+    cfgs = new[NODES];
+    for (int k = 0; k < NODES; k++) begin
+      c.active  = 1;
+      c.compare = 1;
+      c.width   = 1;
+      c.offset  = cursor;
+      c.length  = 6;
+      c.capture = (k == NODES - 1) ? 16 : 1;
+      c.ce_mask = '1;
+      cursor += 3;
+      ids[k]  = k;
+      cfgs[k] = c;
+    end
+    send_config(ids, cfgs, 1'b1, 6, (cursor < BUS) ? BUS : cursor, 64);
+    send_patterns(1, 100, 1000);
+    begin
+      int one_id[] = new[1];
+      host_cfg_t one_cfg[] = new[1];
+      one_id[0] = NODES - 1;
+      one_cfg[0] = cfgs[NODES-1];
+      one_cfg[0].active = (NODES == 1);
+      one_cfg[0].capture = 2;
+      send_config(one_id, one_cfg, 1'b0, 6, (cursor < BUS) ? BUS : cursor, 64);
+    end
+    send_patterns(1, 100, 1000);
+    flush_stream(64);
+    finish_case("config_after_capture_16");
+  endtask
+
+  // Flip one bit of one copy for less than a cycle, so the next edge repairs it
+  task automatic inject_upsets();
+    cpn_node_cfg_t flipped;
+    repeat (60) @(posedge clk);
+    for (int i = 0; i < 12; i++) begin
+      repeat ($urandom_range(5, 40)) @(posedge clk);
+      @(negedge clk);
+      flipped = dut.g_node[0].u_node.u_cfg.copy_a;
+      flipped[$urandom_range(0, $bits(cpn_node_cfg_t)-1)] ^= 1'b1;
+      force dut.g_node[0].u_node.u_cfg.copy_a = flipped;
+      #1 release dut.g_node[0].u_node.u_cfg.copy_a;
+      repeat ($urandom_range(5, 40)) @(posedge clk);
+      @(negedge clk);
+      flipped = dut.g_node[NODES-1].u_node.u_cfg.copy_c;
+      flipped[$urandom_range(0, $bits(cpn_node_cfg_t)-1)] ^= 1'b1;
+      force dut.g_node[NODES-1].u_node.u_cfg.copy_c = flipped;
+      #1 release dut.g_node[NODES-1].u_node.u_cfg.copy_c;
+    end
+  endtask
+
+  // Upsets in configuration copies while streaming
+  task automatic case_upset();
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    start_case();
+    make_cores(40, 0);
+    random_config(1000, 40, 1, ids, cfgs, frames, frame_bits);
+    frames = 40;
+    foreach (cfgs[k]) cfgs[k].length = 20 + k % 20;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 32);
+    send_patterns(6, 20, 900);
+    flush_stream(32);
+    fork
+      inject_upsets();
+    join_none
+    finish_case("upset_while_streaming");
+  endtask
+
+  // Every host overflows its log in one pattern
+  task automatic case_overflow(bit mailbox);
+    host_cfg_t c;
+    int ids[];
+    host_cfg_t cfgs[];
+    int cursor = 0;
+    int frames = DEPTH + 3;
+    start_case();
+    if (mailbox) log_route = DEST_MAILBOX;
+    model.route_mailbox = mailbox;
+    ready_permille = 700;
+    make_cores(frames, 1);
+    ids  = new[NODES];
+    cfgs = new[NODES];
+    for (int k = 0; k < NODES; k++) begin
+      c.active  = 1;
+      c.compare = 1;
+      c.width   = CHANNELS;
+      c.offset  = cursor;
+      c.length  = frames;
+      c.capture = 1 + k % 4;
+      c.ce_mask = '0;
+      cursor += 3 * CHANNELS;
+      ids[k]  = k;
+      cfgs[k] = c;
+    end
+    send_config(ids, cfgs, 1'b1, frames, (cursor < BUS) ? BUS : cursor, 1024);
+    send_patterns(3, 1000, 1000);
+    flush_stream(1024);
+    finish_case(mailbox ? "log_overflow_every_host_mailbox" : "log_overflow_every_host_port");
+  endtask
+
+  // Configuration errors and record rules
+  task automatic case_config_rules();
+    host_cfg_t c;
+    int ids[];
+    host_cfg_t cfgs[];
+    start_case();
+    make_cores(12, 0);
+    ids  = new[NODES + 2];
+    cfgs = new[NODES + 2];
+    for (int k = 0; k < NODES; k++) begin
+      c.active = 1;
+      c.compare = (k % 2 == 0);
+      c.width = 1 + k % CHANNELS;
+      c.offset = 3 * MAX_CH * k;
+      c.length = (k == 0) ? 9 : 4;
+      c.capture = 3;
+      c.ce_mask = 32'h1;
+      ids[k] = k;
+      cfgs[k] = c;
+    end
+    // Later record for node 0 wins; an out-of-range node is ignored
+    ids[NODES] = 0;
+    cfgs[NODES] = cfgs[0];
+    cfgs[NODES].length = 12;
+    ids[NODES+1] = 63;
+    cfgs[NODES+1] = cfgs[0];
+    if (NODES == 64) ids[NODES+1] = 0;
+    send_config(ids, cfgs, 1'b1, 5, 3 * MAX_CH * NODES - 2, 8);
+    send_patterns(3, 50, 800);
+    flush_stream(8);
+    finish_case("config_rules_and_errors");
+  endtask
+
+  // Reset in the middle of traffic, then a clean case right after
+  task automatic case_reset_mid_traffic();
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    start_case();
+    ready_permille = 500;
+    make_cores(30, 0);
+    random_config(1000, 30, 1, ids, cfgs, frames, frame_bits);
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(6, 300, 900);
+    flush_stream(16);
+    repeat ($urandom_range(100, 400)) @(posedge clk);
+    case_random("after_reset_mid_traffic", 2, 3, 20, 1, 9, 100, 800);
+  endtask
+
+  // Long pattern at full rate
+  task automatic case_throughput();
+    host_cfg_t c;
+    int ids[] = new[NODES];
+    host_cfg_t cfgs[] = new[NODES];
+    int frames = 2000;
+    start_case();
+    make_cores(frames, 0);
+    for (int k = 0; k < NODES; k++) begin
+      c.active = 1;
+      c.compare = 0;
+      c.width = 1;
+      c.offset = k % 32;
+      c.length = frames;
+      c.capture = 16;
+      c.ce_mask = '1;
+      ids[k] = k;
+      cfgs[k] = c;
+    end
+    send_config(ids, cfgs, 1'b1, frames, 32, 1024);
+    send_patterns(4, 0, 0);
+    flush_stream(1024);
+    finish_case("throughput_long_patterns");
+    begin
+      real rate = real'(accepted_words) / real'(last_accept - first_accept + 1);
+      real ideal = real'(BUS) / 32.0;
+      $display(
+          "  throughput: %0d payload words in %0d cycles, %.3f words per cycle (%.1f%% of B/32)",
+          accepted_words, last_accept - first_accept + 1, rate, 100.0 * rate / ideal);
+      if (rate < 0.98 * ideal) begin
+        $display("FAIL throughput_rate");
+        errors++;
+      end else begin
+        $display("PASS throughput_rate");
+      end
+    end
+  endtask
+
+  initial begin
+    int seed;
+    string only;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    timing_state = 32'h1234_5678 ^ seed;
+    errors = 0;
+    cycle = 0;
+    $display("scan network testbench: %0d nodes, B = %0d, %0d channels, log depth %0d, seed %0d",
+             NODES, BUS, CHANNELS, DEPTH, seed);
+    if (!$value$plusargs("case=%s", only)) only = "all";
+    if (only == "all" || only == "random") case_random("random_patterns", 3, 4, 24, 0, 40, 0, 1000);
+    if (only == "all" || only == "straddle")
+      case_random("straddle_words_and_packets", 3, 4, 30, 1, 7, 300, 600);
+    if (only == "all" || only == "slow")
+      case_random("short_patterns_slow_egress", 2, 12, 3, 0, 40, 0, 80, 300);
+    if (only == "all" || only == "active") case_active_set();
+    if (only == "all" || only == "capture") case_capture_config();
+    if (only == "all" || only == "upset") case_upset();
+    if (only == "all" || only == "overflow") case_overflow(0);
+    if (only == "all" || only == "overflow") case_overflow(1);
+    if (only == "all" || only == "rules") case_config_rules();
+    if (only == "all" || only == "reset") case_reset_mid_traffic();
+    if (only == "all" || only == "throughput") case_throughput();
+    $display("scan network testbench done: %0d errors", errors);
+    if (errors != 0) $fatal(1, "scan network testbench failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,483 @@
+// Scan network root
+
+module cpn_net_root
+  import cpn_pkg::*;
+#(
+    parameter cpn_cfg_t CFG = CPN_CFG_DEFAULT
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          pkt_valid,
+    output logic                          pkt_ready,
+    // Source, sequence and length are the dispatcher's concern
+    // verilator lint_off UNUSEDSIGNAL
+    input  cpn_pkt_beat_t                 pkt,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [PATTERN_W-1:0] logs_done,
+    output cpn_net_bus_t                  bus_out,
+    output logic                          net_partial,
+    output logic                          net_any_active,
+    output logic                          net_drained
+);
+
+  localparam int unsigned N = CFG.num_nodes;
+  localparam int unsigned B = CFG.bus_width;
+  localparam int unsigned SUBWORDS = WORD_W / B;
+  localparam int unsigned SUB_W = (SUBWORDS > 1) ? $clog2(SUBWORDS) : 1;
+  localparam int unsigned GROUPS = (N + 7) / 8;
+  localparam int unsigned PATTERN_WORDS_W = 25;
+  localparam int unsigned PRODUCT_W = 30;
+  localparam int unsigned DRAIN_CYCLES = N + NET_LOG_LATENCY + 2;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam logic [1:0] SETTLE_CYCLES = 2'd3;
+
+  typedef enum logic [1:0] {
+    OP_DATA   = 2'd0,
+    OP_RECORD = 2'd1,
+    OP_END    = 2'd2
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e                 kind;
+    logic [NET_PAYLOAD_W-1:0] payload;
+  } op_t;
+
+  // Pattern geometry in force at the output
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame_bits;
+    logic [FRAME_W-1:0] frame_less_bus;
+    logic [SHIFT_W-1:0] frames_minus1;
+    logic [4:0]         gap;
+  } geometry_t;
+
+  typedef struct packed {
+    logic      clear_others;
+    geometry_t geometry;
+  } end_op_t;
+
+  localparam geometry_t GEOMETRY_RESET = '{
+      frame_bits: FRAME_W'(B),
+      frame_less_bus: '0,
+      frames_minus1: '0,
+      gap: 5'(CAPTURE_MARGIN)
+  };
+
+  // Ingest
+  logic                                  out_of_reset;
+  logic                                  accept;
+  logic                                  data_beat;
+  logic                                  stream_beat;
+  logic                                  config_beat;
+  logic                                  config_eop;
+  logic            [          LEN_W-1:0] config_words;
+  logic            [          LEN_W-1:0] config_total;
+  logic            [                1:0] record_phase;
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved bits of the record words are ignored
+  logic            [         WORD_W-1:0] record_word0;
+  logic            [         WORD_W-1:0] record_word1;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  record_done;
+  cpn_net_config_t                       record;
+  logic            [        SHIFT_W-1:0] pend_frames_minus1;
+  logic            [        FRAME_W-1:0] pend_frame_bits;
+  logic                                  pend_clear;
+  logic                                  clear_now;
+  logic            [              N-1:0] named;
+  logic            [              N-1:0] shadow_active;
+  logic            [                3:0] shadow_capture     [     N];
+  logic            [              N-1:0] node_active;
+  logic            [                3:0] node_capture       [     N];
+  logic            [              N-1:0] new_active;
+  logic            [                3:0] new_capture        [     N];
+  logic            [                1:0] settle;
+  logic            [                4:0] group_max          [GROUPS];
+  logic            [                4:0] capture_max;
+  logic            [        FRAME_W-1:0] frame_bits_eff;
+  logic            [      PRODUCT_W-1:0] pattern_bits;
+  logic            [PATTERN_WORDS_W-1:0] pattern_words;
+  logic            [PATTERN_WORDS_W-1:0] words_taken;
+  logic            [PATTERN_WORDS_W-1:0] words_taken_next;
+  op_t                                   op_in;
+  logic                                  op_push;
+  logic                                  op_ready;
+  op_t                                   op;
+  logic                                  op_valid;
+  logic                                  op_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Queue level is not needed, ready covers it
+  logic            [                2:0] op_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Output
+  geometry_t                             geometry;
+  end_op_t                               end_op;
+  end_op_t                               op_end;
+  logic                                  geometry_write;
+  logic                                  geometry_disagree;
+  logic            [          SUB_W-1:0] subword;
+  logic            [        FRAME_W-1:0] frame_pos;
+  logic            [        SHIFT_W-1:0] frames_left;
+  logic                                  in_pattern;
+  logic            [      PATTERN_W-1:0] pattern;
+  logic            [                4:0] gap_left;
+  logic                                  marker_pending;
+  logic            [        DRAIN_W-1:0] drain_left;
+  logic                                  frame_end;
+  logic                                  pattern_end;
+  logic                                  gate_open;
+  logic            [      PATTERN_W-1:0] patterns_ahead;
+  cpn_net_data_t                         data_out;
+  cpn_net_config_t                       end_marker;
+  cpn_net_bus_t                          bus_next;
+  cpn_net_kind_e                         kind_q;
+  logic            [  NET_PAYLOAD_W-1:0] payload_q;
+
+  assign accept = pkt_valid && pkt_ready;
+  assign data_beat = accept && !pkt.empty;
+  assign stream_beat = data_beat && (pkt.desc.ptype == PKT_STREAM);
+  assign config_beat = data_beat && (pkt.desc.ptype == PKT_CONFIG);
+  assign config_eop = accept && pkt.eop && (pkt.desc.ptype == PKT_CONFIG);
+  assign config_total = config_words + LEN_W'(config_beat);
+  assign pkt_ready = out_of_reset && (settle == '0) && op_ready;
+
+  // Take nothing in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
+  // Count CONFIG words and records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_words <= '0;
+      record_phase <= '0;
+    end else if (config_eop) begin
+      config_words <= '0;
+      record_phase <= '0;
+    end else if (config_beat) begin
+      config_words <= config_words + LEN_W'(1);
+      if (config_words >= LEN_W'(2))
+        record_phase <= (record_phase == 2'd2) ? 2'd0 : record_phase + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_frames_minus1 <= '0;
+      pend_clear <= 1'b0;
+      pend_frame_bits <= FRAME_W'(B);
+      record_word0 <= '0;
+      record_word1 <= '0;
+    end else if (config_beat) begin
+      if (config_words == LEN_W'(0)) begin
+        pend_frames_minus1 <= pkt.data[15:0];
+        pend_clear <= pkt.data[31];
+      end
+      if (config_words == LEN_W'(1)) pend_frame_bits <= pkt.data[FRAME_W-1:0];
+      if (config_words >= LEN_W'(2) && record_phase == 2'd0) record_word0 <= pkt.data;
+      if (config_words >= LEN_W'(2) && record_phase == 2'd1) record_word1 <= pkt.data;
+    end
+  end
+
+  // Assemble a record on its third word
+  assign record_done = config_beat && (config_words >= LEN_W'(2)) && (record_phase == 2'd2);
+
+  always_comb begin
+    record = '0;
+    record.node = record_word0[NODE_W-1:0];
+    record.cfg.active = record_word0[8];
+    record.cfg.compare = record_word0[9];
+    record.cfg.channels_minus1 = record_word0[14:10];
+    record.cfg.slot_offset = record_word0[16+:FRAME_W];
+    record.cfg.length_minus1 = record_word1[15:0];
+    record.cfg.capture_minus1 = record_word1[19:16];
+    record.cfg.capture_ce_mask = pkt.data;
+  end
+
+  // Track the active set and capture windows ahead of the chain
+  assign clear_now = (config_words == LEN_W'(0)) ? pkt.data[31] : pend_clear;
+
+  always_comb begin
+    for (int n = 0; n < N; n++) begin
+      if (record_done && record.node == NODE_W'(n)) begin
+        new_active[n]  = record.cfg.active;
+        new_capture[n] = record.cfg.capture_minus1;
+      end else if (named[n]) begin
+        new_active[n]  = shadow_active[n];
+        new_capture[n] = shadow_capture[n];
+      end else begin
+        new_active[n]  = clear_now ? 1'b0 : node_active[n];
+        new_capture[n] = node_capture[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named <= '0;
+      shadow_active <= '0;
+      node_active <= '0;
+      net_any_active <= 1'b0;
+      for (int n = 0; n < N; n++) begin
+        shadow_capture[n] <= '0;
+        node_capture[n]   <= '0;
+      end
+    end else if (config_eop) begin
+      named <= '0;
+      if (config_total >= LEN_W'(2)) begin
+        node_active <= new_active;
+        node_capture <= new_capture;
+        net_any_active <= |new_active;
+      end
+    end else if (record_done) begin
+      for (int n = 0; n < N; n++) begin
+        if (record.node == NODE_W'(n)) begin
+          named[n] <= 1'b1;
+          shadow_active[n] <= record.cfg.active;
+          shadow_capture[n] <= record.cfg.capture_minus1;
+        end
+      end
+    end
+  end
+
+  // Settle the new geometry over three cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle <= '0;
+    else if (config_eop && config_total >= LEN_W'(2)) settle <= SETTLE_CYCLES;
+    else if (settle == 2'd1) settle <= op_ready ? 2'd0 : 2'd1;
+    else if (settle != '0) settle <= settle - 2'd1;
+  end
+
+  assign frame_bits_eff = (pend_frame_bits < FRAME_W'(B)) ? FRAME_W'(B) : pend_frame_bits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pattern_bits  <= PRODUCT_W'(B);
+      pattern_words <= PATTERN_WORDS_W'(1);
+      capture_max   <= '0;
+      for (int g = 0; g < GROUPS; g++) group_max[g] <= '0;
+    end else begin
+      if (settle == 2'd3) begin
+        pattern_bits <= (PRODUCT_W'(pend_frames_minus1) + PRODUCT_W'(1)) * PRODUCT_W'(frame_bits_eff);
+        for (int g = 0; g < GROUPS; g++) begin
+          logic [4:0] best;
+          best = '0;
+          for (int i = 0; i < 8; i++) begin
+            if (g * 8 + i < N && node_active[g*8+i] && {1'b0, node_capture[g*8+i]} + 5'd1 > best) begin
+              best = {1'b0, node_capture[g*8+i]} + 5'd1;
+            end
+          end
+          group_max[g] <= best;
+        end
+      end
+      if (settle == 2'd2) begin
+        pattern_words <= PATTERN_WORDS_W'((pattern_bits + PRODUCT_W'(WORD_W - 1)) >> 5);
+        begin
+          logic [4:0] best;
+          best = '0;
+          for (int g = 0; g < GROUPS; g++) begin
+            if (group_max[g] > best) best = group_max[g];
+          end
+          capture_max <= best;
+        end
+      end
+    end
+  end
+
+  // Count payload words of the pattern being taken
+  assign words_taken_next = (words_taken + PATTERN_WORDS_W'(1) == pattern_words) ? '0 :
+      words_taken + PATTERN_WORDS_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_taken <= '0;
+      net_partial <= 1'b0;
+    end else if (stream_beat) begin
+      words_taken <= words_taken_next;
+      net_partial <= (words_taken_next != '0);
+    end
+  end
+
+  // Queue operations for the chain
+  always_comb begin
+    op_in = '0;
+    op_push = 1'b0;
+    end_op.clear_others = pend_clear;
+    end_op.geometry = '{
+        frame_bits: frame_bits_eff,
+        frame_less_bus: frame_bits_eff - FRAME_W'(B),
+        frames_minus1: pend_frames_minus1,
+        gap: capture_max + 5'(CAPTURE_MARGIN)
+    };
+    if (stream_beat) begin
+      op_push = 1'b1;
+      op_in.kind = OP_DATA;
+      op_in.payload = NET_PAYLOAD_W'(pkt.data);
+    end else if (record_done) begin
+      op_push = 1'b1;
+      op_in.kind = OP_RECORD;
+      op_in.payload = record;
+    end else if (settle == 2'd1 && op_ready) begin
+      op_push = 1'b1;
+      op_in.kind = OP_END;
+      op_in.payload = NET_PAYLOAD_W'(end_op);
+    end
+  end
+
+  cpn_fifo #(
+      .T    (op_t),
+      .DEPTH(4)
+  ) u_ops (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (op_push),
+      .in_ready (op_ready),
+      .in_data  (op_in),
+      .out_valid(op_valid),
+      .out_ready(op_pop),
+      .out_data (op),
+      .count    (op_count)
+  );
+
+  // Geometry of the running pattern
+  assign op_end = end_op_t'(op.payload[$bits(end_op_t)-1:0]);
+  assign geometry_write = op_valid && op_pop && (op.kind == OP_END);
+
+  cpn_tmr_reg #(
+      .T          (geometry_t),
+      .RESET_VALUE(GEOMETRY_RESET)
+  ) u_geometry (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (geometry_write),
+      .write_data(op_end.geometry),
+      .value     (geometry),
+      .disagree  (geometry_disagree)
+  );
+
+  // Place the next bus word in its frame
+  assign frame_end = (frame_pos >= geometry.frame_less_bus);
+  assign pattern_end = frame_end && (frames_left == '0);
+  assign patterns_ahead = pattern - logs_done;
+  assign gate_open = in_pattern || (patterns_ahead <= PATTERN_W'(1));
+
+  always_comb begin
+    data_out = '0;
+    data_out.first = !in_pattern;
+    data_out.bank = pattern[0];
+    data_out.frames_left = frames_left;
+    data_out.frame_pos = frame_pos;
+    data_out.split = frame_end ? 6'(geometry.frame_bits - frame_pos) : 6'(B);
+    data_out.data = WORD_W'(op.payload[WORD_W-1:0] >> (subword * B));
+    if (B < WORD_W) data_out.data = data_out.data & WORD_W'((64'd1 << B) - 1);
+    end_marker = '0;
+    end_marker.last = 1'b1;
+    end_marker.clear_others = op_end.clear_others;
+  end
+
+  // Sequence words, markers and gaps
+  always_comb begin
+    bus_next.kind = NET_IDLE;
+    bus_next.payload = '0;
+    op_pop = 1'b0;
+    if (marker_pending) begin
+      bus_next.kind = NET_MARKER;
+      bus_next.payload = NET_PAYLOAD_W'(pattern);
+    end else if (gap_left == '0 && op_valid) begin
+      case (op.kind)
+        OP_DATA: begin
+          if (gate_open) begin
+            bus_next.kind = NET_DATA;
+            bus_next.payload = NET_PAYLOAD_W'(data_out);
+            op_pop = pattern_end || (subword == SUB_W'(SUBWORDS - 1));
+          end
+        end
+        OP_RECORD: begin
+          bus_next.kind = NET_CONFIG;
+          bus_next.payload = op.payload;
+          op_pop = 1'b1;
+        end
+        default: begin
+          bus_next.kind = NET_CONFIG;
+          bus_next.payload = end_marker;
+          op_pop = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      subword <= '0;
+      frame_pos <= '0;
+      frames_left <= '0;
+      in_pattern <= 1'b0;
+      pattern <= '0;
+      gap_left <= '0;
+      marker_pending <= 1'b0;
+    end else if (marker_pending) begin
+      marker_pending <= 1'b0;
+      pattern <= pattern + PATTERN_W'(1);
+      gap_left <= geometry.gap;
+    end else if (gap_left != '0) begin
+      gap_left <= gap_left - 5'd1;
+    end else if (bus_next.kind == NET_DATA) begin
+      in_pattern <= !pattern_end;
+      marker_pending <= pattern_end;
+      if (pattern_end) begin
+        subword <= '0;
+        frame_pos <= '0;
+        frames_left <= geometry.frames_minus1;
+      end else begin
+        subword   <= (subword == SUB_W'(SUBWORDS - 1)) ? '0 : subword + SUB_W'(1);
+        frame_pos <= frame_end ? frame_pos - geometry.frame_less_bus : frame_pos + FRAME_W'(B);
+        if (frame_end) frames_left <= frames_left - SHIFT_W'(1);
+      end
+    end else if (geometry_write) begin
+      frames_left <= op_end.geometry.frames_minus1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kind_q <= NET_IDLE;
+    else kind_q <= bus_next.kind;
+  end
+
+  always_ff @(posedge clk) begin
+    payload_q <= bus_next.payload;
+  end
+
+  assign bus_out = '{kind: kind_q, payload: payload_q};
+
+  // Report the chain drained once the last word has been logged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_left  <= '0;
+      net_drained <= 1'b1;
+    end else begin
+      if (bus_next.kind != NET_IDLE) drain_left <= DRAIN_W'(DRAIN_CYCLES);
+      else if (drain_left != '0) drain_left <= drain_left - DRAIN_W'(1);
+      net_drained <= !accept && !op_valid && !marker_pending && (gap_left == '0) &&
+          (settle == '0) && (drain_left <= DRAIN_W'(1)) && (bus_next.kind == NET_IDLE);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_valid && !pkt_ready |=> pkt_valid)
+  else $error("cpn_net_root: packet valid dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_valid |-> pkt.desc.ptype inside {PKT_STREAM, PKT_CONFIG})
+  else $error("cpn_net_root: packet of another type");
+  assert property (@(posedge clk) disable iff (!rst_n) config_beat |-> !net_partial)
+  else $error("cpn_net_root: CONFIG while a pattern is partly taken");
+  assert property (@(posedge clk) disable iff (!rst_n) op_push |-> op_ready)
+  else $error("cpn_net_root: operation queue overrun");
+  assert property (@(posedge clk) disable iff (!rst_n) gap_left != '0 |-> bus_next.kind == NET_IDLE)
+  else $error("cpn_net_root: word sent inside the capture gap");
+  assert property (@(posedge clk) disable iff (!rst_n) bus_next.kind == NET_DATA && !in_pattern
+      |-> patterns_ahead <= PATTERN_W'(1))
+  else $error("cpn_net_root: pattern started before its log bank was read");
+  assert property (@(posedge clk) disable iff (!rst_n) geometry_disagree |=> !geometry_disagree);
+
+endmodule

@@ -1,0 +1,333 @@
+// Scan host
+
+module cpn_scan_host
+  import cpn_pkg::*;
+#(
+    parameter cpn_cfg_t CFG = CPN_CFG_DEFAULT,
+    parameter int unsigned INDEX = 0
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  cpn_net_bus_t                          bus,
+    input  cpn_node_cfg_t                         cfg,
+    input  logic                                  sticky_clear,
+    output logic                                  sticky_fail,
+    output logic          [MAX_CHANNELS-1:0]      scan_in,
+    output logic                                  scan_shift,
+    output logic                                  scan_capture,
+    output logic          [MAX_CHANNELS-1:0]      scan_ce,
+    input  logic          [MAX_CHANNELS-1:0]      scan_out,
+    input  cpn_log_req_t                          log_req,
+    output logic          [      WORD_W-1:0]      log_word,
+    output logic          [             1:0][4:0] log_count
+);
+
+  localparam int unsigned B = CFG.bus_width;
+  localparam int unsigned SLOT_W = 3 * MAX_CHANNELS;
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOT_W + 1);
+  localparam int unsigned WIDE_W = SLOT_W + B;
+  localparam int unsigned AMOUNT_W = $clog2(WIDE_W);
+  localparam int unsigned POS_W = FRAME_W + 2;
+  localparam logic [MAX_CHANNELS-1:0] CHANNEL_MASK = MAX_CHANNELS'((64'd1 << CFG.channels) - 1);
+
+  // Thermometer code, bits below n set
+  function automatic logic [SLOT_W-1:0] below(input logic [SLOT_IDX_W-1:0] n);
+    logic [SLOT_W-1:0] mask;
+    for (int i = 0; i < SLOT_W; i++) mask[i] = (SLOT_IDX_W'(i) < n);
+    return mask;
+  endfunction
+
+  function automatic logic [MAX_CHANNELS-1:0] channel_mask(input logic [5:0] width);
+    logic [MAX_CHANNELS-1:0] mask;
+    for (int i = 0; i < MAX_CHANNELS; i++) mask[i] = (6'(i) < width);
+    return mask & CHANNEL_MASK;
+  endfunction
+
+  // Bus word and slot geometry
+  cpn_net_data_t                    word;
+  logic          [             5:0] cfg_width;
+  logic          [  SLOT_IDX_W-1:0] cfg_size;
+  logic                             is_data;
+  logic                             is_marker;
+  logic          [             5:0] width;
+  logic          [  SLOT_IDX_W-1:0] slot_size;
+  logic          [       POS_W-1:0] offset;
+  logic          [       POS_W-1:0] slot_end;
+  logic          [       POS_W-1:0] pos;
+  logic          [       POS_W-1:0] cur_end;
+  logic          [       POS_W-1:0] next_avail;
+  logic                             cur_overlap;
+  logic                             cur_complete;
+  // verilator lint_off UNUSEDSIGNAL
+  // Upper bits are zero whenever the matching enable is set
+  logic          [       POS_W-1:0] cur_lo;
+  logic          [       POS_W-1:0] cur_hi;
+  logic          [       POS_W-1:0] cur_amount;
+  logic          [       POS_W-1:0] next_hi;
+  logic          [       POS_W-1:0] next_amount;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                             next_overlap;
+  logic                             next_complete;
+  logic          [     SHIFT_W-1:0] frame_left;
+  logic                             in_range;
+
+  // Stage A registers
+  logic                             a_valid;
+  logic          [           B-1:0] a_data;
+  logic                             a_cur_en;
+  logic          [  SLOT_IDX_W-1:0] a_cur_lo;
+  logic          [  SLOT_IDX_W-1:0] a_cur_hi;
+  logic          [    AMOUNT_W-1:0] a_cur_amount;
+  logic                             a_next_en;
+  logic          [  SLOT_IDX_W-1:0] a_next_hi;
+  logic          [    AMOUNT_W-1:0] a_next_amount;
+  logic                             a_from_next;
+  logic                             a_shift;
+  logic          [     SHIFT_W-1:0] a_index;
+  logic                             a_bank;
+  logic                             a_first;
+  logic                             a_compare;
+  logic          [             5:0] a_width;
+  logic                             a_marker;
+  logic          [             4:0] a_capture;
+
+  // Stage B
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits shifted below slot bit 0 fall away
+  logic          [      WIDE_W-1:0] wide_cur;
+  logic          [      WIDE_W-1:0] wide_next;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [      SLOT_W-1:0] bits_cur;
+  logic          [      SLOT_W-1:0] bits_next;
+  logic          [      SLOT_W-1:0] mask_cur;
+  logic          [      SLOT_W-1:0] mask_next;
+  logic          [      SLOT_W-1:0] slot;
+  logic          [      SLOT_W-1:0] merged_cur;
+  logic          [      SLOT_W-1:0] slot_next;
+  logic          [      SLOT_W-1:0] frame;
+  logic          [             4:0] capture_left;
+  logic          [             4:0] capture_next;
+
+  // Compare pipeline
+  logic          [      SLOT_W-1:0] frame_q;
+  logic                             b_compare;
+  logic          [             5:0] b_width;
+  logic          [     SHIFT_W-1:0] b_index;
+  logic                             b_bank;
+  logic                             c_valid;
+  logic          [MAX_CHANNELS-1:0] c_expect;
+  logic          [MAX_CHANNELS-1:0] c_mask;
+  logic          [     SHIFT_W-1:0] c_index;
+  logic                             c_bank;
+  logic          [MAX_CHANNELS-1:0] scan_out_q;
+  logic          [MAX_CHANNELS-1:0] difference;
+  logic          [             4:0] first_channel;
+  logic                             d_valid;
+  logic                             d_bank;
+  logic          [     SHIFT_W-1:0] d_index;
+  logic          [             4:0] d_channel;
+  logic          [MAX_CHANNELS-1:0] d_xor;
+
+  // Place the word against the slot
+  assign word = cpn_net_data_t'(bus.payload[$bits(cpn_net_data_t)-1:0]);
+  assign is_data = (bus.kind == NET_DATA) && cfg.active;
+  assign is_marker = (bus.kind == NET_MARKER) && cfg.active;
+  assign offset = POS_W'(cfg.slot_offset);
+
+  // Register the slot geometry. The configuration switches at least one cycle
+  // before the next data word reaches this host, so the lag is harmless.
+  assign cfg_width = {1'b0, cfg.channels_minus1} + 6'd1;
+  assign cfg_size = cfg.compare ? 3 * SLOT_IDX_W'(cfg_width) : SLOT_IDX_W'(cfg_width);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width <= 6'd1;
+      slot_size <= SLOT_IDX_W'(1);
+      slot_end <= POS_W'(1);
+    end else begin
+      width <= cfg_width;
+      slot_size <= cfg_size;
+      slot_end <= offset + POS_W'(cfg_size);
+    end
+  end
+
+  assign pos = POS_W'(word.frame_pos);
+  assign cur_end = pos + POS_W'(word.split);
+  assign next_avail = POS_W'(B) - POS_W'(word.split);
+
+  // Current frame: positions pos to cur_end - 1
+  assign cur_overlap = (pos < slot_end) && (cur_end > offset);
+  assign cur_complete = (slot_end > pos) && (slot_end <= cur_end);
+  assign cur_lo = (pos > offset) ? pos - offset : '0;
+  assign cur_hi = (cur_end < slot_end) ? cur_end - offset : POS_W'(slot_size);
+  assign cur_amount = pos - offset + POS_W'(B);
+
+  // Next frame: positions 0 to next_avail - 1, at word bit split
+  assign next_overlap = (word.split < 6'(B)) && (word.frames_left != '0) && (offset < next_avail);
+  assign next_complete = next_overlap && (slot_end <= next_avail);
+  assign next_hi = next_complete ? POS_W'(slot_size) : next_avail - offset;
+  assign next_amount = next_avail - offset;
+
+  assign frame_left = next_complete ? word.frames_left - SHIFT_W'(1) : word.frames_left;
+  assign in_range = (frame_left <= cfg.length_minus1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid  <= 1'b0;
+      a_shift  <= 1'b0;
+      a_first  <= 1'b0;
+      a_marker <= 1'b0;
+    end else begin
+      a_valid  <= is_data;
+      a_shift  <= is_data && (cur_complete || next_complete) && in_range;
+      a_first  <= (bus.kind == NET_DATA) && word.first;
+      a_marker <= is_marker;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a_data <= word.data[B-1:0];
+    a_cur_en <= cur_overlap;
+    a_cur_lo <= SLOT_IDX_W'(cur_lo);
+    a_cur_hi <= SLOT_IDX_W'(cur_hi);
+    a_cur_amount <= AMOUNT_W'(cur_amount);
+    a_next_en <= next_overlap;
+    a_next_hi <= SLOT_IDX_W'(next_hi);
+    a_next_amount <= AMOUNT_W'(next_amount);
+    a_from_next <= next_complete;
+    a_index <= cfg.length_minus1 - frame_left;
+    a_bank <= word.bank;
+    a_compare <= cfg.compare;
+    a_width <= width;
+    a_capture <= {1'b0, cfg.capture_minus1} + 5'd1;
+  end
+
+  // Merge the word into the slot
+  assign wide_cur = WIDE_W'(a_data) << a_cur_amount;
+  assign wide_next = WIDE_W'(a_data) << a_next_amount;
+  assign bits_cur = wide_cur[WIDE_W-1:B];
+  assign bits_next = wide_next[WIDE_W-1:B];
+  assign mask_cur = a_cur_en ? below(a_cur_hi) & ~below(a_cur_lo) : '0;
+  assign mask_next = a_next_en ? below(a_next_hi) : '0;
+  assign merged_cur = (slot & ~mask_cur) | (bits_cur & mask_cur);
+  assign slot_next = (merged_cur & ~mask_next) | (bits_next & mask_next);
+  assign frame = a_from_next ? slot_next : merged_cur;
+
+  always_ff @(posedge clk) begin
+    if (a_valid) slot <= slot_next;
+  end
+
+  // Drive shift, capture and clock enable
+  assign capture_next = a_marker ? a_capture : (capture_left != '0) ? capture_left - 5'd1 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_left <= '0;
+      scan_capture <= 1'b0;
+      scan_shift <= 1'b0;
+      scan_in <= '0;
+      scan_ce <= '0;
+    end else begin
+      capture_left <= capture_next;
+      scan_capture <= (capture_next != '0);
+      scan_shift   <= a_shift;
+      if (a_shift) scan_in <= frame[MAX_CHANNELS-1:0] & channel_mask(a_width);
+      if (a_shift) scan_ce <= channel_mask(a_width);
+      else if (capture_next != '0) scan_ce <= cfg.capture_ce_mask & CHANNEL_MASK;
+      else scan_ce <= '0;
+    end
+  end
+
+  // Split expect and mask off the shifted frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_compare <= 1'b0;
+    else b_compare <= a_shift && a_compare;
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_shift) begin
+      frame_q <= frame;
+      b_width <= a_width;
+      b_index <= a_index;
+      b_bank  <= a_bank;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) c_valid <= 1'b0;
+    else c_valid <= b_compare;
+  end
+
+  always_ff @(posedge clk) begin
+    c_expect <= MAX_CHANNELS'(frame_q >> b_width);
+    c_mask   <= MAX_CHANNELS'(frame_q >> (7'(b_width) << 1)) & channel_mask(b_width);
+    c_index  <= b_index;
+    c_bank   <= b_bank;
+  end
+
+  // Sample scan-out at the end of the shift cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scan_out_q <= '0;
+    else scan_out_q <= scan_out & CHANNEL_MASK;
+  end
+
+  // Compare under mask
+  assign difference = (scan_out_q ^ c_expect) & c_mask;
+
+  always_comb begin
+    first_channel = '0;
+    for (int i = MAX_CHANNELS - 1; i >= 0; i--) begin
+      if (difference[i]) first_channel = 5'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) d_valid <= 1'b0;
+    else d_valid <= c_valid && (difference != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    d_bank <= c_bank;
+    d_index <= c_index;
+    d_channel <= first_channel;
+    d_xor <= difference;
+  end
+
+  // Keep the sticky fail; a fail meeting the clear wins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sticky_fail <= 1'b0;
+    else sticky_fail <= d_valid || (sticky_fail && !sticky_clear);
+  end
+
+  cpn_host_log #(
+      .CFG  (CFG),
+      .INDEX(INDEX)
+  ) u_log (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_valid  (a_first),
+      .clear_bank   (a_bank),
+      .write_valid  (d_valid),
+      .write_bank   (d_bank),
+      .write_index  (d_index),
+      .write_channel(d_channel),
+      .write_xor    (d_xor),
+      .read_req     (log_req),
+      .read_word    (log_word),
+      .count        (log_count)
+  );
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(scan_shift && scan_capture))
+  else $error("cpn_scan_host %0d: shift while the capture window is open", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) a_shift |-> capture_left <= 5'd1)
+  else $error("cpn_scan_host %0d: shift scheduled inside the capture window", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) is_data |-> !(cur_complete && next_complete))
+  else $error("cpn_scan_host %0d: two frames completed in one word", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_left != '0 |-> $stable(cfg))
+  else $error("cpn_scan_host %0d: configuration changed inside the capture window", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) is_data |-> $stable(cfg))
+  else $error("cpn_scan_host %0d: data word in the cycle the configuration switched", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) is_marker |-> capture_left == '0)
+  else $error("cpn_scan_host %0d: marker inside the capture window", INDEX);
+
+endmodule
