@@ -13,6 +13,7 @@ module cpn_net_root
     // verilator lint_off UNUSEDSIGNAL
     input  cpn_pkt_beat_t                 pkt,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                          abort_pattern,
     input  logic          [PATTERN_W-1:0] logs_done,
     output cpn_net_bus_t                  bus_out,
     output logic                          net_partial,
@@ -27,6 +28,11 @@ module cpn_net_root
   localparam int unsigned GROUPS = (N + 7) / 8;
   localparam int unsigned PATTERN_WORDS_W = 25;
   localparam int unsigned PRODUCT_W = 30;
+  localparam int unsigned FRAME_LOW_W = 6;
+  localparam int unsigned FRAMES_W = SHIFT_W + 1;
+  localparam int unsigned LOW_PRODUCT_W = FRAMES_W + FRAME_LOW_W;
+  localparam int unsigned HIGH_PRODUCT_W = FRAMES_W + FRAME_W - FRAME_LOW_W;
+  localparam int unsigned CAPTURE_MAX = 16;
   localparam int unsigned DRAIN_CYCLES = N + NET_LOG_LATENCY + 2;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam logic [1:0] SETTLE_CYCLES = 2'd3;
@@ -34,7 +40,8 @@ module cpn_net_root
   typedef enum logic [1:0] {
     OP_DATA   = 2'd0,
     OP_RECORD = 2'd1,
-    OP_END    = 2'd2
+    OP_END    = 2'd2,
+    OP_ABORT  = 2'd3
   } op_kind_e;
 
   typedef struct packed {
@@ -85,17 +92,25 @@ module cpn_net_root
   logic                                  clear_now;
   logic            [              N-1:0] named;
   logic            [              N-1:0] shadow_active;
-  logic            [                3:0] shadow_capture     [     N];
+  logic            [                3:0] shadow_capture        [     N];
   logic            [              N-1:0] node_active;
-  logic            [                3:0] node_capture       [     N];
+  logic            [                3:0] node_capture          [     N];
   logic            [              N-1:0] new_active;
-  logic            [                3:0] new_capture        [     N];
+  logic            [                3:0] new_capture           [     N];
   logic            [                1:0] settle;
-  logic            [                4:0] group_max          [GROUPS];
+  logic            [    CAPTURE_MAX-1:0] group_windows         [GROUPS];
+  logic            [    CAPTURE_MAX-1:0] all_windows;
   logic            [                4:0] capture_max;
   logic            [        FRAME_W-1:0] frame_bits_eff;
-  logic            [      PRODUCT_W-1:0] pattern_bits;
-  logic            [PATTERN_WORDS_W-1:0] pattern_words;
+  logic            [        FRAME_W-1:0] settle_frame_bits;
+  logic            [        FRAME_W-1:0] settle_frame_less_bus;
+  logic            [       FRAMES_W-1:0] settle_frames;
+  logic                                  abort_take;
+  logic                                  abort_wait;
+  logic                                  abort_push;
+  logic            [  LOW_PRODUCT_W-1:0] product_low;
+  logic            [ HIGH_PRODUCT_W-1:0] product_high;
+  logic            [PATTERN_WORDS_W-1:0] last_word;
   logic            [PATTERN_WORDS_W-1:0] words_taken;
   logic            [PATTERN_WORDS_W-1:0] words_taken_next;
   op_t                                   op_in;
@@ -126,6 +141,8 @@ module cpn_net_root
   logic                                  frame_end;
   logic                                  pattern_end;
   logic                                  gate_open;
+  logic                                  abort_send;
+  cpn_net_marker_t                       marker;
   logic            [      PATTERN_W-1:0] patterns_ahead;
   cpn_net_data_t                         data_out;
   cpn_net_config_t                       end_marker;
@@ -139,7 +156,16 @@ module cpn_net_root
   assign config_beat = data_beat && (pkt.desc.ptype == PKT_CONFIG);
   assign config_eop = accept && pkt.eop && (pkt.desc.ptype == PKT_CONFIG);
   assign config_total = config_words + LEN_W'(config_beat);
-  assign pkt_ready = out_of_reset && (settle == '0) && op_ready;
+  assign pkt_ready = out_of_reset && (settle == '0) && op_ready && !abort_wait;
+
+  // Take an abort only while a pattern is partly taken
+  assign abort_take = abort_pattern && net_partial;
+  assign abort_push = (abort_take || abort_wait) && op_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_wait <= 1'b0;
+    else abort_wait <= (abort_take || abort_wait) && !op_ready;
+  end
 
   // Take nothing in the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,79 +275,102 @@ module cpn_net_root
     else if (settle != '0) settle <= settle - 2'd1;
   end
 
+  // Stage the pattern size over the settle cycles: clamp and count frames,
+  // form two partial products, then add them into the index of the last
+  // payload word
   assign frame_bits_eff = (pend_frame_bits < FRAME_W'(B)) ? FRAME_W'(B) : pend_frame_bits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pattern_bits  <= PRODUCT_W'(B);
-      pattern_words <= PATTERN_WORDS_W'(1);
-      capture_max   <= '0;
-      for (int g = 0; g < GROUPS; g++) group_max[g] <= '0;
+      settle_frame_bits <= FRAME_W'(B);
+      settle_frame_less_bus <= '0;
+      settle_frames <= FRAMES_W'(1);
+      product_low <= LOW_PRODUCT_W'(B);
+      product_high <= '0;
+      last_word <= '0;
+      all_windows <= '0;
+      for (int g = 0; g < GROUPS; g++) group_windows[g] <= '0;
     end else begin
       if (settle == 2'd3) begin
-        pattern_bits <= (PRODUCT_W'(pend_frames_minus1) + PRODUCT_W'(1)) * PRODUCT_W'(frame_bits_eff);
+        settle_frame_bits <= frame_bits_eff;
+        settle_frames <= FRAMES_W'(pend_frames_minus1) + FRAMES_W'(1);
         for (int g = 0; g < GROUPS; g++) begin
-          logic [4:0] best;
-          best = '0;
+          logic [CAPTURE_MAX-1:0] windows;
+          windows = '0;
           for (int i = 0; i < 8; i++) begin
-            if (g * 8 + i < N && node_active[g*8+i] && {1'b0, node_capture[g*8+i]} + 5'd1 > best) begin
-              best = {1'b0, node_capture[g*8+i]} + 5'd1;
+            if (g * 8 + i < N && node_active[g*8+i]) begin
+              for (int c = 0; c < CAPTURE_MAX; c++) begin
+                if (node_capture[g*8+i] >= 4'(c)) windows[c] = 1'b1;
+              end
             end
           end
-          group_max[g] <= best;
+          group_windows[g] <= windows;
         end
       end
       if (settle == 2'd2) begin
-        pattern_words <= PATTERN_WORDS_W'((pattern_bits + PRODUCT_W'(WORD_W - 1)) >> 5);
+        settle_frame_less_bus <= settle_frame_bits - FRAME_W'(B);
+        product_low <= settle_frames * settle_frame_bits[FRAME_LOW_W-1:0];
+        product_high <= settle_frames * settle_frame_bits[FRAME_W-1:FRAME_LOW_W];
         begin
-          logic [4:0] best;
-          best = '0;
-          for (int g = 0; g < GROUPS; g++) begin
-            if (group_max[g] > best) best = group_max[g];
-          end
-          capture_max <= best;
+          logic [CAPTURE_MAX-1:0] windows;
+          windows = '0;
+          for (int g = 0; g < GROUPS; g++) windows = windows | group_windows[g];
+          all_windows <= windows;
         end
+      end
+      if (settle == 2'd1) begin
+        last_word <= PATTERN_WORDS_W'((PRODUCT_W'(product_low) +
+            (PRODUCT_W'(product_high) << FRAME_LOW_W) - PRODUCT_W'(1)) >> 5);
       end
     end
   end
 
+  // The longest window is the count of ones in the OR of the thermometers
+  always_comb begin
+    capture_max = '0;
+    for (int c = 0; c < CAPTURE_MAX; c++) begin
+      if (all_windows[c]) capture_max = 5'(c + 1);
+    end
+  end
+
   // Count payload words of the pattern being taken
-  assign words_taken_next = (words_taken + PATTERN_WORDS_W'(1) == pattern_words) ? '0 :
-      words_taken + PATTERN_WORDS_W'(1);
+  assign words_taken_next = (words_taken == last_word) ? '0 : words_taken + PATTERN_WORDS_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       words_taken <= '0;
       net_partial <= 1'b0;
+    end else if (abort_take) begin
+      words_taken <= '0;
+      net_partial <= 1'b0;
     end else if (stream_beat) begin
       words_taken <= words_taken_next;
-      net_partial <= (words_taken_next != '0);
+      net_partial <= (words_taken != last_word);
     end
   end
 
-  // Queue operations for the chain
+  // Queue operations for the chain. The entry is chosen from the packet
+  // type alone and the push from the handshake, to keep the input short.
+  assign end_op.clear_others = pend_clear;
+  assign end_op.geometry = '{
+          frame_bits: settle_frame_bits,
+          frame_less_bus: settle_frame_less_bus,
+          frames_minus1: pend_frames_minus1,
+          gap: capture_max + 5'(CAPTURE_MARGIN)
+      };
+  assign op_push = stream_beat || record_done || (settle == 2'd1 && op_ready) || abort_push;
+
   always_comb begin
-    op_in = '0;
-    op_push = 1'b0;
-    end_op.clear_others = pend_clear;
-    end_op.geometry = '{
-        frame_bits: frame_bits_eff,
-        frame_less_bus: frame_bits_eff - FRAME_W'(B),
-        frames_minus1: pend_frames_minus1,
-        gap: capture_max + 5'(CAPTURE_MARGIN)
-    };
-    if (stream_beat) begin
-      op_push = 1'b1;
-      op_in.kind = OP_DATA;
-      op_in.payload = NET_PAYLOAD_W'(pkt.data);
-    end else if (record_done) begin
-      op_push = 1'b1;
-      op_in.kind = OP_RECORD;
-      op_in.payload = record;
-    end else if (settle == 2'd1 && op_ready) begin
-      op_push = 1'b1;
+    op_in.kind = OP_DATA;
+    op_in.payload = NET_PAYLOAD_W'(pkt.data);
+    if (settle != '0) begin
       op_in.kind = OP_END;
       op_in.payload = NET_PAYLOAD_W'(end_op);
+    end else if (abort_pattern || abort_wait) begin
+      op_in.kind = OP_ABORT;
+    end else if (pkt.desc.ptype == PKT_CONFIG) begin
+      op_in.kind = OP_RECORD;
+      op_in.payload = record;
     end
   end
 
@@ -362,6 +411,7 @@ module cpn_net_root
   assign pattern_end = frame_end && (frames_left == '0);
   assign patterns_ahead = pattern - logs_done;
   assign gate_open = in_pattern || (patterns_ahead <= PATTERN_W'(1));
+  assign abort_send = !marker_pending && (gap_left == '0) && op_valid && (op.kind == OP_ABORT);
 
   always_comb begin
     data_out = '0;
@@ -375,6 +425,7 @@ module cpn_net_root
     end_marker = '0;
     end_marker.last = 1'b1;
     end_marker.clear_others = op_end.clear_others;
+    marker = '{pattern_abort: abort_send, pattern: pattern};
   end
 
   // Sequence words, markers and gaps
@@ -384,7 +435,7 @@ module cpn_net_root
     op_pop = 1'b0;
     if (marker_pending) begin
       bus_next.kind = NET_MARKER;
-      bus_next.payload = NET_PAYLOAD_W'(pattern);
+      bus_next.payload = NET_PAYLOAD_W'(marker);
     end else if (gap_left == '0 && op_valid) begin
       case (op.kind)
         OP_DATA: begin
@@ -397,6 +448,11 @@ module cpn_net_root
         OP_RECORD: begin
           bus_next.kind = NET_CONFIG;
           bus_next.payload = op.payload;
+          op_pop = 1'b1;
+        end
+        OP_ABORT: begin
+          bus_next.kind = NET_MARKER;
+          bus_next.payload = NET_PAYLOAD_W'(marker);
           op_pop = 1'b1;
         end
         default: begin
@@ -423,6 +479,14 @@ module cpn_net_root
       gap_left <= geometry.gap;
     end else if (gap_left != '0) begin
       gap_left <= gap_left - 5'd1;
+    end else if (abort_send) begin
+      // Restart at frame zero, and hold the chain for the margin so that the
+      // dropped pattern's last compares are logged before the next first word
+      in_pattern <= 1'b0;
+      subword <= '0;
+      frame_pos <= '0;
+      frames_left <= geometry.frames_minus1;
+      gap_left <= 5'(CAPTURE_MARGIN);
     end else if (bus_next.kind == NET_DATA) begin
       in_pattern <= !pattern_end;
       marker_pending <= pattern_end;
@@ -459,7 +523,8 @@ module cpn_net_root
     end else begin
       if (bus_next.kind != NET_IDLE) drain_left <= DRAIN_W'(DRAIN_CYCLES);
       else if (drain_left != '0) drain_left <= drain_left - DRAIN_W'(1);
-      net_drained <= !accept && !op_valid && !marker_pending && (gap_left == '0) &&
+      net_drained <= !accept && !abort_take && !abort_wait && !op_valid && !marker_pending &&
+          (gap_left == '0) &&
           (settle == '0) && (drain_left <= DRAIN_W'(1)) && (bus_next.kind == NET_IDLE);
     end
   end
@@ -479,5 +544,11 @@ module cpn_net_root
       |-> patterns_ahead <= PATTERN_W'(1))
   else $error("cpn_net_root: pattern started before its log bank was read");
   assert property (@(posedge clk) disable iff (!rst_n) geometry_disagree |=> !geometry_disagree);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_pattern |-> !pkt_valid)
+  else $error("cpn_net_root: abort inside a packet");
+  assert property (@(posedge clk) disable iff (!rst_n) abort_send |-> in_pattern)
+  else $error("cpn_net_root: abort marker outside a pattern");
+  assert property (@(posedge clk) disable iff (!rst_n) abort_wait |-> !net_partial && !accept)
+  else $error("cpn_net_root: words taken while an abort waits");
 
 endmodule

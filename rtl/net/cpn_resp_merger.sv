@@ -65,88 +65,93 @@ module cpn_resp_merger
   endfunction
 
   // Marker delay and pending patterns
-  logic           [NET_LOG_LATENCY-1:0] delay_valid;
-  logic           [      PATTERN_W-1:0] delay_pattern [NET_LOG_LATENCY];
-  logic                                 pend_valid;
-  logic                                 pend_ready;
-  logic           [      PATTERN_W-1:0] pend_pattern;
+  cpn_net_marker_t                       tail_marker;
+  logic                                  capture_marker;
+  logic            [NET_LOG_LATENCY-1:0] delay_valid;
+  logic            [      PATTERN_W-1:0] delay_pattern  [NET_LOG_LATENCY];
+  logic                                  pend_valid;
+  logic                                  pend_ready;
+  logic            [      PATTERN_W-1:0] pend_pattern;
   // verilator lint_off UNUSEDSIGNAL
   // Root pacing bounds the queue, an assertion checks it
-  logic           [                2:0] pend_count;
+  logic            [                2:0] pend_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                 pend_in_ready;
+  logic                                  pend_in_ready;
 
   // Pattern state
-  pattern_state_e                       pattern_state;
-  logic           [      PATTERN_W-1:0] pattern;
-  cpn_dest_e                            route;
-  logic           [          LEN_W-1:0] limit;
-  logic           [                4:0] counts        [      MAX_NODES];
-  logic           [      MAX_NODES-1:0] failing;
-  logic                                 pattern_done;
+  pattern_state_e                        pattern_state;
+  logic            [      PATTERN_W-1:0] pattern;
+  cpn_dest_e                             route;
+  logic            [          LEN_W-1:0] limit;
+  logic            [                4:0] counts         [      MAX_NODES];
+  logic            [      MAX_NODES-1:0] failing;
+  logic                                  pattern_done;
 
   // Size walker
-  logic           [      MAX_NODES-1:0] size_vector;
-  logic                                 size_step;
-  logic           [         NODE_W-1:0] size_host;
-  logic                                 s1_valid;
-  logic                                 s1_final;
-  logic           [         NODE_W-1:0] s1_host;
-  logic                                 s2_valid;
-  logic                                 s2_final;
-  logic           [          LEN_W-1:0] s2_record;
-  logic           [          LEN_W-1:0] accumulated;
-  logic                                 final_pending;
-  logic                                 desc_push;
-  desc_t                                desc_in;
-  logic                                 desc_in_ready;
-  logic                                 desc_valid;
-  logic                                 desc_pop;
-  desc_t                                desc;
-  logic           [                3:0] desc_count;
+  logic            [      MAX_NODES-1:0] size_vector;
+  logic                                  size_step;
+  logic            [         NODE_W-1:0] size_host;
+  logic                                  s1_valid;
+  logic                                  s1_final;
+  logic            [         NODE_W-1:0] s1_host;
+  logic                                  s2_valid;
+  logic                                  s2_final;
+  logic            [          LEN_W-1:0] s2_record;
+  logic            [          LEN_W-1:0] accumulated;
+  logic                                  final_pending;
+  logic                                  desc_push;
+  desc_t                                 desc_in;
+  logic                                  desc_in_ready;
+  logic                                  desc_valid;
+  logic                                  desc_pop;
+  desc_t                                 desc;
+  logic            [                3:0] desc_count;
 
   // Emit walker
-  emit_state_e                          emit_state;
-  logic           [      MAX_NODES-1:0] emit_vector;
-  logic                                 p1_valid;
-  logic           [         NODE_W-1:0] p1_host;
-  logic                                 p2_valid;
-  logic           [         NODE_W-1:0] p2_host;
-  logic           [     LOG_ITEM_W-1:0] p2_last_item;
-  logic                                 p2_take;
-  logic                                 host_active;
-  logic           [         NODE_W-1:0] host;
-  logic           [     LOG_ITEM_W-1:0] item;
-  logic           [     LOG_ITEM_W-1:0] last_item;
-  logic           [          LEN_W-1:0] packet_length;
-  logic                                 packet_last;
-  logic           [          LEN_W-1:0] words_left;
-  logic                                 can_issue;
-  logic                                 issue;
-  slot_t                                issue_slot;
-  cpn_log_req_t                         issue_req;
+  emit_state_e                           emit_state;
+  logic            [      MAX_NODES-1:0] emit_vector;
+  logic                                  p1_valid;
+  logic            [         NODE_W-1:0] p1_host;
+  logic                                  p2_valid;
+  logic            [         NODE_W-1:0] p2_host;
+  logic            [     LOG_ITEM_W-1:0] p2_last_item;
+  logic                                  p2_take;
+  logic                                  host_active;
+  logic            [         NODE_W-1:0] host;
+  logic            [     LOG_ITEM_W-1:0] item;
+  logic            [     LOG_ITEM_W-1:0] last_item;
+  logic            [          LEN_W-1:0] packet_length;
+  logic                                  packet_last;
+  logic            [          LEN_W-1:0] words_left;
+  logic                                  can_issue;
+  logic                                  issue;
+  slot_t                                 issue_slot;
+  cpn_log_req_t                          issue_req;
 
   // Read pipeline
-  cpn_log_req_t                         req_q;
-  cpn_log_req_t                         req_fanout    [         GROUPS];
-  slot_t                                pipe          [   READ_LATENCY];
-  logic           [                3:0] in_flight;
-  logic           [         WORD_W-1:0] tree_1        [             16];
-  logic           [         WORD_W-1:0] tree_2        [              4];
-  logic           [         WORD_W-1:0] tree_3;
-  cpn_resp_beat_t                       out_in;
-  logic                                 out_push;
-  logic                                 out_in_ready;
-  logic           [                4:0] out_count;
+  cpn_log_req_t                          req_q;
+  cpn_log_req_t                          req_fanout     [         GROUPS];
+  slot_t                                 pipe           [   READ_LATENCY];
+  logic            [                3:0] in_flight;
+  logic            [         WORD_W-1:0] tree_1         [             16];
+  logic            [         WORD_W-1:0] tree_2         [              4];
+  logic            [         WORD_W-1:0] tree_3;
+  cpn_resp_beat_t                        out_in;
+  logic                                  out_push;
+  logic                                  out_in_ready;
+  logic            [                4:0] out_count;
 
-  // Delay each marker by the logging latency
+  // Delay each capture marker by the logging latency; abort markers are ignored
+  assign tail_marker = cpn_net_marker_t'(tail_bus.payload[$bits(cpn_net_marker_t)-1:0]);
+  assign capture_marker = (tail_bus.kind == NET_MARKER) && !tail_marker.pattern_abort;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) delay_valid <= '0;
-    else delay_valid <= {delay_valid[NET_LOG_LATENCY-2:0], tail_bus.kind == NET_MARKER};
+    else delay_valid <= {delay_valid[NET_LOG_LATENCY-2:0], capture_marker};
   end
 
   always_ff @(posedge clk) begin
-    delay_pattern[0] <= tail_bus.payload[PATTERN_W-1:0];
+    delay_pattern[0] <= tail_marker.pattern;
     for (int i = 1; i < NET_LOG_LATENCY; i++) delay_pattern[i] <= delay_pattern[i-1];
   end
 

@@ -44,95 +44,106 @@ module cpn_scan_host
   endfunction
 
   // Bus word and slot geometry
-  cpn_net_data_t                    word;
-  logic          [             5:0] cfg_width;
-  logic          [  SLOT_IDX_W-1:0] cfg_size;
-  logic                             is_data;
-  logic                             is_marker;
-  logic          [             5:0] width;
-  logic          [  SLOT_IDX_W-1:0] slot_size;
-  logic          [       POS_W-1:0] offset;
-  logic          [       POS_W-1:0] slot_end;
-  logic          [       POS_W-1:0] pos;
-  logic          [       POS_W-1:0] cur_end;
-  logic          [       POS_W-1:0] next_avail;
-  logic                             cur_overlap;
-  logic                             cur_complete;
+  cpn_net_data_t                      word;
+  // verilator lint_off UNUSEDSIGNAL
+  // Hosts read only the abort flag of a marker
+  cpn_net_marker_t                    marker;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                               is_abort;
+  logic                               after_abort;
+  logic                               abort_quiet;
+  logic            [     SHIFT_W-1:0] length_minus1;
+  logic            [       SHIFT_W:0] index_base;
+  logic                               in_range_cur;
+  logic                               in_range_next;
+  logic            [             5:0] cfg_width;
+  logic            [  SLOT_IDX_W-1:0] cfg_size;
+  logic                               is_data;
+  logic                               is_marker;
+  logic            [             5:0] width;
+  logic            [  SLOT_IDX_W-1:0] slot_size;
+  logic            [       POS_W-1:0] offset;
+  logic            [       POS_W-1:0] slot_end;
+  logic            [       POS_W-1:0] pos;
+  logic            [       POS_W-1:0] cur_end;
+  logic            [       POS_W-1:0] next_avail;
+  logic                               cur_overlap;
+  logic                               cur_complete;
   // verilator lint_off UNUSEDSIGNAL
   // Upper bits are zero whenever the matching enable is set
-  logic          [       POS_W-1:0] cur_lo;
-  logic          [       POS_W-1:0] cur_hi;
-  logic          [       POS_W-1:0] cur_amount;
-  logic          [       POS_W-1:0] next_hi;
-  logic          [       POS_W-1:0] next_amount;
+  logic            [       POS_W-1:0] cur_lo;
+  logic            [       POS_W-1:0] cur_hi;
+  logic            [       POS_W-1:0] cur_amount;
+  logic            [       POS_W-1:0] next_hi;
+  logic            [       POS_W-1:0] next_amount;
   // verilator lint_on UNUSEDSIGNAL
-  logic                             next_overlap;
-  logic                             next_complete;
-  logic          [     SHIFT_W-1:0] frame_left;
-  logic                             in_range;
+  logic                               next_overlap;
+  logic                               next_complete;
+  logic                               in_range;
 
   // Stage A registers
-  logic                             a_valid;
-  logic          [           B-1:0] a_data;
-  logic                             a_cur_en;
-  logic          [  SLOT_IDX_W-1:0] a_cur_lo;
-  logic          [  SLOT_IDX_W-1:0] a_cur_hi;
-  logic          [    AMOUNT_W-1:0] a_cur_amount;
-  logic                             a_next_en;
-  logic          [  SLOT_IDX_W-1:0] a_next_hi;
-  logic          [    AMOUNT_W-1:0] a_next_amount;
-  logic                             a_from_next;
-  logic                             a_shift;
-  logic          [     SHIFT_W-1:0] a_index;
-  logic                             a_bank;
-  logic                             a_first;
-  logic                             a_compare;
-  logic          [             5:0] a_width;
-  logic                             a_marker;
-  logic          [             4:0] a_capture;
+  logic                               a_valid;
+  logic            [           B-1:0] a_data;
+  logic                               a_cur_en;
+  logic            [  SLOT_IDX_W-1:0] a_cur_lo;
+  logic            [  SLOT_IDX_W-1:0] a_cur_hi;
+  logic            [    AMOUNT_W-1:0] a_cur_amount;
+  logic                               a_next_en;
+  logic            [  SLOT_IDX_W-1:0] a_next_hi;
+  logic            [    AMOUNT_W-1:0] a_next_amount;
+  logic                               a_from_next;
+  logic                               a_shift;
+  logic            [     SHIFT_W-1:0] a_index;
+  logic                               a_bank;
+  logic                               a_first;
+  logic                               a_compare;
+  logic            [             5:0] a_width;
+  logic                               a_marker;
+  logic            [             4:0] a_capture;
 
   // Stage B
   // verilator lint_off UNUSEDSIGNAL
   // Bits shifted below slot bit 0 fall away
-  logic          [      WIDE_W-1:0] wide_cur;
-  logic          [      WIDE_W-1:0] wide_next;
+  logic            [      WIDE_W-1:0] wide_cur;
+  logic            [      WIDE_W-1:0] wide_next;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [      SLOT_W-1:0] bits_cur;
-  logic          [      SLOT_W-1:0] bits_next;
-  logic          [      SLOT_W-1:0] mask_cur;
-  logic          [      SLOT_W-1:0] mask_next;
-  logic          [      SLOT_W-1:0] slot;
-  logic          [      SLOT_W-1:0] merged_cur;
-  logic          [      SLOT_W-1:0] slot_next;
-  logic          [      SLOT_W-1:0] frame;
-  logic          [             4:0] capture_left;
-  logic          [             4:0] capture_next;
+  logic            [      SLOT_W-1:0] bits_cur;
+  logic            [      SLOT_W-1:0] bits_next;
+  logic            [      SLOT_W-1:0] mask_cur;
+  logic            [      SLOT_W-1:0] mask_next;
+  logic            [      SLOT_W-1:0] slot;
+  logic            [      SLOT_W-1:0] merged_cur;
+  logic            [      SLOT_W-1:0] slot_next;
+  logic            [      SLOT_W-1:0] frame;
+  logic            [             4:0] capture_left;
+  logic            [             4:0] capture_next;
 
   // Compare pipeline
-  logic          [      SLOT_W-1:0] frame_q;
-  logic                             b_compare;
-  logic          [             5:0] b_width;
-  logic          [     SHIFT_W-1:0] b_index;
-  logic                             b_bank;
-  logic                             c_valid;
-  logic          [MAX_CHANNELS-1:0] c_expect;
-  logic          [MAX_CHANNELS-1:0] c_mask;
-  logic          [     SHIFT_W-1:0] c_index;
-  logic                             c_bank;
-  logic          [MAX_CHANNELS-1:0] scan_out_q;
-  logic          [MAX_CHANNELS-1:0] difference;
-  logic          [             4:0] first_channel;
-  logic                             d_valid;
-  logic                             d_bank;
-  logic          [     SHIFT_W-1:0] d_index;
-  logic          [             4:0] d_channel;
-  logic          [MAX_CHANNELS-1:0] d_xor;
+  logic            [      SLOT_W-1:0] frame_q;
+  logic                               b_compare;
+  logic            [             5:0] b_width;
+  logic            [     SHIFT_W-1:0] b_index;
+  logic                               b_bank;
+  logic                               c_valid;
+  logic            [MAX_CHANNELS-1:0] c_expect;
+  logic            [MAX_CHANNELS-1:0] c_mask;
+  logic            [     SHIFT_W-1:0] c_index;
+  logic                               c_bank;
+  logic            [MAX_CHANNELS-1:0] scan_out_q;
+  logic            [MAX_CHANNELS-1:0] difference;
+  logic            [             4:0] first_channel;
+  logic                               d_valid;
+  logic                               d_bank;
+  logic            [     SHIFT_W-1:0] d_index;
+  logic            [             4:0] d_channel;
+  logic            [MAX_CHANNELS-1:0] d_xor;
 
   // Place the word against the slot
   assign word = cpn_net_data_t'(bus.payload[$bits(cpn_net_data_t)-1:0]);
+  assign marker = cpn_net_marker_t'(bus.payload[$bits(cpn_net_marker_t)-1:0]);
   assign is_data = (bus.kind == NET_DATA) && cfg.active;
-  assign is_marker = (bus.kind == NET_MARKER) && cfg.active;
-  assign offset = POS_W'(cfg.slot_offset);
+  assign is_marker = (bus.kind == NET_MARKER) && !marker.pattern_abort && cfg.active;
+  assign is_abort = (bus.kind == NET_MARKER) && marker.pattern_abort;
 
   // Register the slot geometry. The configuration switches at least one cycle
   // before the next data word reaches this host, so the lag is harmless.
@@ -143,11 +154,15 @@ module cpn_scan_host
     if (!rst_n) begin
       width <= 6'd1;
       slot_size <= SLOT_IDX_W'(1);
+      offset <= '0;
       slot_end <= POS_W'(1);
+      length_minus1 <= '0;
     end else begin
       width <= cfg_width;
       slot_size <= cfg_size;
-      slot_end <= offset + POS_W'(cfg_size);
+      offset <= POS_W'(cfg.slot_offset);
+      slot_end <= POS_W'(cfg.slot_offset) + POS_W'(cfg_size);
+      length_minus1 <= cfg.length_minus1;
     end
   end
 
@@ -168,8 +183,12 @@ module cpn_scan_host
   assign next_hi = next_complete ? POS_W'(slot_size) : next_avail - offset;
   assign next_amount = next_avail - offset;
 
-  assign frame_left = next_complete ? word.frames_left - SHIFT_W'(1) : word.frames_left;
-  assign in_range = (frame_left <= cfg.length_minus1);
+  // Form the shift index and range for both frames before the frame is known.
+  // The index of the next frame is one higher and is added a stage later.
+  assign index_base = {1'b0, length_minus1} - {1'b0, word.frames_left};
+  assign in_range_cur = !index_base[SHIFT_W];
+  assign in_range_next = in_range_cur || (index_base == '1);
+  assign in_range = next_complete ? in_range_next : in_range_cur;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +214,7 @@ module cpn_scan_host
     a_next_hi <= SLOT_IDX_W'(next_hi);
     a_next_amount <= AMOUNT_W'(next_amount);
     a_from_next <= next_complete;
-    a_index <= cfg.length_minus1 - frame_left;
+    a_index <= index_base[SHIFT_W-1:0];
     a_bank <= word.bank;
     a_compare <= cfg.compare;
     a_width <= width;
@@ -248,7 +267,7 @@ module cpn_scan_host
     if (a_shift) begin
       frame_q <= frame;
       b_width <= a_width;
-      b_index <= a_index;
+      b_index <= a_index + SHIFT_W'(a_from_next);
       b_bank  <= a_bank;
     end
   end
@@ -329,5 +348,19 @@ module cpn_scan_host
   else $error("cpn_scan_host %0d: data word in the cycle the configuration switched", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) is_marker |-> capture_left == '0)
   else $error("cpn_scan_host %0d: marker inside the capture window", INDEX);
+
+  // Track the stretch from an abort marker to the next data word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_abort <= 1'b0;
+    else if (bus.kind == NET_DATA) after_abort <= 1'b0;
+    else if (is_abort) after_abort <= 1'b1;
+  end
+
+  assign abort_quiet = is_abort || (after_abort && bus.kind != NET_DATA);
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_quiet |-> ##2 !scan_shift && !$rose(
+      scan_capture
+  ))
+  else $error("cpn_scan_host %0d: shift or capture after an abort marker", INDEX);
 
 endmodule

@@ -163,17 +163,20 @@ module tb_scan_host;
     end
   end
 
-  // Drive one pattern as the network would, with random idle cycles
-  task automatic drive_pattern(bit [31:0] words[$], int pattern);
+  // Drive one pattern as the network would, with random idle cycles. With
+  // cut_words set, only that many payload words go out, then an abort marker
+  // and the root's quiet cycles.
+  task automatic drive_pattern(bit [31:0] words[$], int pattern, int cut_words = -1);
     int frames = model.frames;
     int frame_bits = model.frame_bits;
     int total = frames * frame_bits;
-    int count = (total + BUS - 1) / BUS;
+    int count = (cut_words < 0) ? (total + BUS - 1) / BUS : cut_words * 32 / BUS;
     host_cfg_t h = model.host[0];
     int size = h.compare ? 3 * h.width : h.width;
     int complete_word[$];
     for (int f = 0; f < frames; f++) begin
-      if (h.active && f >= frames - h.length && h.offset + size <= frame_bits)
+      if (h.active && f >= frames - h.length && h.offset + size <= frame_bits &&
+          (f * frame_bits + h.offset + size - 1) / BUS < count)
         complete_word.push_back((f * frame_bits + h.offset + size - 1) / BUS);
     end
     for (int w = 0; w < count; w++) begin
@@ -207,11 +210,21 @@ module tb_scan_host;
       #1;
     end
     bus.kind = NET_MARKER;
-    bus.payload = NET_PAYLOAD_W'(pattern);
-    window_due = cycle + HOST_LATENCY;
+    if (cut_words < 0) begin
+      bus.payload = NET_PAYLOAD_W'(cpn_net_marker_t
+'{pattern_abort: 1'b0, pattern: PATTERN_W'(pattern)}
+      );
+      window_due = cycle + HOST_LATENCY;
+    end else begin
+      bus.payload = NET_PAYLOAD_W'(cpn_net_marker_t
+'{pattern_abort: 1'b1, pattern: PATTERN_W'(pattern)}
+      );
+    end
     @(posedge clk);
     #1;
     bus.kind = NET_IDLE;
+    if (cut_words >= 0) repeat (CAPTURE_MARGIN) @(posedge clk);
+    #1;
   endtask
 
   // Read one bank of the log and compare it with the model's record
@@ -338,6 +351,49 @@ module tb_scan_host;
     model.attach_core(0, core.clone());
   endtask
 
+  // Abort markers in the middle of patterns, each followed by a whole pattern
+  // that reuses the pattern number
+  task automatic case_abort();
+    int ids[] = new[1];
+    host_cfg_t cfgs[] = new[1];
+    bit [31:0] scratch[$];
+    int frames = 12;
+    int frame_bits = 3 * CHANNELS + 10;
+    start_case();
+    bubble_permille = 200;
+    make_core(frames);
+    if (frame_bits < BUS) frame_bits = BUS + 3;
+    ids[0] = 0;
+    cfgs[0] = random_host(frames, frame_bits);
+    cfgs[0].compare = 1;
+    cfgs[0].offset = 0;
+    cfgs[0].length = frames;
+    model.config_words(ids, cfgs, 1'b1, frames, frame_bits, scratch);
+    cfg = node_cfg(cfgs[0]);
+    @(posedge clk);
+    #1;
+    for (int r = 0; r < 4; r++) begin
+      bit [31:0] words[$];
+      int pattern = model.pattern;
+      int cut = (r == 0) ? model.pattern_words() - 1 : $urandom_range(1, model.pattern_words() - 1);
+      int logs_before;
+      packet_t expected;
+      $display("  abort: pattern %0d cut after %0d of %0d words", pattern, cut,
+               model.pattern_words());
+      model.make_pattern(300, 900, words, cut);
+      drive_pattern(words, pattern, cut);
+      words = {};
+      logs_before = model.logs.size();
+      model.make_pattern(300, 900, words);
+      expected = (model.logs.size() > logs_before) ? model.logs.pop_back() : null;
+      drive_pattern(words, pattern);
+      repeat (24) @(posedge clk);
+      #1;
+      check_log(pattern, expected);
+    end
+    end_case("abort_marker_mid_pattern");
+  endtask
+
   // Random frame sizes and slot positions, with and without bubbles
   task automatic case_random(string name, int rounds, int bubbles);
     start_case();
@@ -434,6 +490,7 @@ module tb_scan_host;
     case_overflow();
     case_config_errors();
     case_long_chain();
+    case_abort();
     $display("scan host testbench done: %0d errors", errors);
     if (errors != 0) $fatal(1, "scan host testbench failed");
     $finish;

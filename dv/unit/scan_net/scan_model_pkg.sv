@@ -172,8 +172,12 @@ package scan_model_pkg;
       frame_bits = (f < bus) ? bus : f;
     endfunction
 
-    // Build one pattern, predict every host, return its payload words
-    function void make_pattern(int error_permille, int mask_permille, ref bit [31:0] words[$]);
+    // Build one pattern, predict every host, return its payload words. With
+    // cut_words set, only that many words are sent before an abort: a host
+    // shifts only on frames whose slot ends inside them, nothing is captured
+    // or logged, and the pattern number stays.
+    function void make_pattern(int error_permille, int mask_permille, ref bit [31:0] words[$],
+                               input int cut_words = -1);
       int total = frames * frame_bits;
       int count = pattern_words();
       bit bits[] = new[count * 32];
@@ -211,7 +215,10 @@ package scan_model_pkg;
           bit [31:0] wmask = low_mask(w) & low_mask(channels);
           if (slot_fits(k)) begin
             for (int f = 0; f < frames; f++) begin
-              if (f >= frames - host[k].length) begin
+              if (f >= frames - host[k].length &&
+                  (cut_words < 0 || f * frame_bits + host[k].offset + slot_size(
+                      k
+                  ) <= 32 * cut_words)) begin
                 int base = f * frame_bits + host[k].offset;
                 int index = host[k].length - frames + f;
                 bit [31:0] scan_in = '0;
@@ -239,13 +246,23 @@ package scan_model_pkg;
               end
             end
           end
-          events[k].push_back('{EV_CAPTURE, 0, host[k].ce_mask & low_mask(channels),
-                              host[k].capture, pattern, gap});
-          for (int i = 0; i < host[k].capture; i++)
-          pred[k].capture(host[k].ce_mask & low_mask(channels));
+          if (cut_words < 0) begin
+            events[k].push_back('{EV_CAPTURE, 0, host[k].ce_mask & low_mask(channels),
+                                host[k].capture, pattern, gap});
+            for (int i = 0; i < host[k].capture; i++)
+            pred[k].capture(host[k].ce_mask & low_mask(channels));
+          end
         end
       end
 
+      if (cut_words >= 0) begin
+        for (int i = 0; i < cut_words; i++) begin
+          bit [31:0] value;
+          for (int b = 0; b < 32; b++) value[b] = bits[32*i+b];
+          words.push_back(value);
+        end
+        return;
+      end
       add_fail_log(fails);
       for (int i = 0; i < count; i++) begin
         bit [31:0] value;

@@ -24,6 +24,8 @@ module tb_scan_net;
   localparam int CHANNELS = `TB_CHANNELS;
   localparam int DEPTH = `TB_DEPTH;
   localparam int CASE_CYCLES = 400000;
+  // Edges after the last word before net_drained may rise, plus the node count
+  localparam int DRAIN_EDGES = 9;
 
   function automatic cpn_cfg_t make_cfg();
     cpn_cfg_t cfg;
@@ -43,6 +45,7 @@ module tb_scan_net;
     bit            partial;
     bit            check_active;
     bit            active;
+    bit            abort;
   } item_t;
 
   typedef struct {
@@ -55,6 +58,7 @@ module tb_scan_net;
   logic                              pkt_valid = 1'b0;
   logic                              pkt_ready;
   cpn_pkt_beat_t                     pkt = '0;
+  logic                              abort_pattern = 1'b0;
   logic                              net_partial;
   logic                              net_any_active;
   logic                              net_drained;
@@ -80,6 +84,7 @@ module tb_scan_net;
       .pkt_valid     (pkt_valid),
       .pkt_ready     (pkt_ready),
       .pkt           (pkt),
+      .abort_pattern (abort_pattern),
       .net_partial   (net_partial),
       .net_any_active(net_any_active),
       .net_drained   (net_drained),
@@ -309,6 +314,7 @@ module tb_scan_net;
       fire = pkt_valid && pkt_ready;
       @(posedge clk);
       #1;
+      abort_pattern = 1'b0;
       if (fire && items.size() != 0) begin
         current = items.pop_front();
         if (!current.beat.empty) begin
@@ -320,7 +326,15 @@ module tb_scan_net;
           check_status(current);
         join_none
       end
-      if (rst_n && items.size() != 0 && (pkt_valid && !fire || timing_random(
+      // An abort goes out between packets, with no beat offered
+      if (rst_n && items.size() != 0 && items[0].abort) begin
+        void'(items.pop_front());
+        pkt_valid = 1'b0;
+        abort_pattern = 1'b1;
+        fork
+          check_abort();
+        join_none
+      end else if (rst_n && items.size() != 0 && (pkt_valid && !fire || timing_random(
               1000
           ) >= valid_gap_permille)) begin
         pkt_valid = 1'b1;
@@ -341,6 +355,11 @@ module tb_scan_net;
     if (net_drained) fail("net_drained high just after a word was taken");
   endtask
 
+  task automatic check_abort();
+    repeat (2) @(negedge clk);
+    if (net_partial !== 1'b0) fail("net_partial still high after an abort");
+  endtask
+
   // Packet building
   function automatic void add_packet(cpn_pkt_type_e ptype, bit [31:0] words[$], bit partial[$],
                                      bit active_after);
@@ -351,7 +370,7 @@ module tb_scan_net;
     desc.length = LEN_W'(words.size());
     desc.seq = SEQ_W'(seq++);
     if (words.size() == 0) begin
-      items.push_back('{'{desc, 1'b1, 1'b1, 1'b1, 32'd0}, 0, 0, 0, 0});
+      items.push_back('{'{desc, 1'b1, 1'b1, 1'b1, 32'd0}, 0, 0, 0, 0, 0});
       return;
     end
     foreach (words[i]) begin
@@ -361,6 +380,7 @@ module tb_scan_net;
       it.partial = (ptype == PKT_STREAM) ? partial[i] : 1'b0;
       it.check_active = (ptype == PKT_CONFIG) && (i == words.size() - 1);
       it.active = active_after;
+      it.abort = 1'b0;
       items.push_back(it);
     end
   endfunction
@@ -387,6 +407,26 @@ module tb_scan_net;
     flush_stream(max_words);
     model.config_words(ids, cfgs, clear_others, p, f, words);
     add_packet(PKT_CONFIG, words, partial, model.any_active());
+  endfunction
+
+  function automatic void add_abort();
+    item_t it;
+    it.beat = '0;
+    it.check_partial = 1'b0;
+    it.partial = 1'b0;
+    it.check_active = 1'b0;
+    it.active = 1'b0;
+    it.abort = 1'b1;
+    items.push_back(it);
+  endfunction
+
+  // Send the first cut_words words of a pattern, then abort it
+  function automatic void send_aborted_pattern(int cut_words, int error_permille, int max_words);
+    bit [31:0] words[$];
+    model.make_pattern(error_permille, 900, words, cut_words);
+    foreach (words[i]) stream.push_back('{words[i], 1'b1});
+    flush_stream(max_words);
+    add_abort();
   endfunction
 
   function automatic void send_patterns(int count, int error_permille, int mask_permille);
@@ -775,6 +815,113 @@ module tb_scan_net;
     end
   endtask
 
+  // Configuration with at least two payload words per pattern
+  task automatic abort_config(int max_packet);
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    random_config(800, 12, 1, ids, cfgs, frames, frame_bits);
+    frames = 12 + $urandom_range(0, 8);
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, max_packet);
+  endtask
+
+  // Abort partly sent patterns, then check every bit of the patterns after them
+  task automatic case_abort_mid_pattern();
+    start_case();
+    valid_gap_permille = 300;
+    ready_permille = 800;
+    make_cores(12, 0);
+    abort_config(5);
+    send_patterns(2, 60, 900);
+    send_aborted_pattern($urandom_range(1, model.pattern_words() - 1), 60, 5);
+    send_patterns(2, 60, 900);
+    send_aborted_pattern(1, 60, 3);
+    send_patterns(1, 60, 900);
+
+    // A CONFIG is taken right after an abort
+    send_aborted_pattern($urandom_range(1, model.pattern_words() - 1), 60, 7);
+    abort_config(5);
+    send_patterns(2, 60, 900);
+    flush_stream(5);
+    finish_case("abort_mid_pattern");
+  endtask
+
+  // Aborts with no pattern partly sent change nothing
+  task automatic case_abort_idle();
+    start_case();
+    make_cores(12, 0);
+    add_abort();
+    abort_config(6);
+    add_abort();
+    send_patterns(2, 80, 900);
+    flush_stream(6);
+    add_abort();
+    send_patterns(2, 80, 900);
+    flush_stream(6);
+    add_abort();
+    add_abort();
+    send_patterns(1, 80, 900);
+    flush_stream(6);
+    finish_case("abort_with_no_partial_pattern");
+  endtask
+
+  // Abort with only the pattern's last word missing, so no capture marker
+  task automatic case_abort_before_capture();
+    start_case();
+    valid_gap_permille = 100;
+    make_cores(12, 0);
+    abort_config(64);
+    for (int i = 0; i < 3; i++) begin
+      send_patterns(1, 80, 900);
+      send_aborted_pattern(model.pattern_words() - 1, 80, 64);
+    end
+    send_patterns(2, 80, 900);
+    flush_stream(64);
+    finish_case("abort_before_capture_marker");
+  endtask
+
+  // Stop the stream inside a pattern and time net_drained from the last word
+  task automatic case_drained_mid_pattern();
+    bit [31:0] words[$];
+    int stops[$];
+    int next = 0;
+    int margin = NODES + DRAIN_EDGES;
+    start_case();
+    valid_gap_permille = 200;
+    make_cores(12, 0);
+    abort_config(4);
+    send_patterns(1, 80, 900);
+    flush_stream(4);
+    model.make_pattern(80, 900, words);
+    stops   = '{1, words.size() / 2, words.size() - 1};
+    running = 1'b1;
+    foreach (stops[i]) begin
+      longint limit = cycle + CASE_CYCLES;
+      longint rise;
+      for (; next < stops[i]; next++) stream.push_back('{words[next], 1'b1});
+      flush_stream(4);
+      while (items.size() != 0 && cycle < limit) @(negedge clk);
+      @(negedge clk);
+      while (!net_drained && cycle < limit) @(negedge clk);
+      rise = cycle;
+      if (rise - last_accept < longint'(margin))
+        fail($sformatf(
+             "net_drained rose %0d edges after the last word, expected at least %0d",
+             rise - last_accept,
+             margin
+             ));
+      else if (rise - last_accept > longint'(margin + 64))
+        fail($sformatf("net_drained rose only %0d edges after the last word", rise - last_accept));
+      $display("  drained_mid_pattern: stop after word %0d, net_drained %0d edges after it",
+               stops[i], rise - last_accept);
+    end
+    for (; next < words.size(); next++) stream.push_back('{words[next], next != words.size() - 1});
+    send_patterns(1, 80, 900);
+    flush_stream(4);
+    finish_case("net_drained_mid_pattern");
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -798,6 +945,10 @@ module tb_scan_net;
     if (only == "all" || only == "overflow") case_overflow(1);
     if (only == "all" || only == "rules") case_config_rules();
     if (only == "all" || only == "reset") case_reset_mid_traffic();
+    if (only == "all" || only == "abort") case_abort_mid_pattern();
+    if (only == "all" || only == "abort") case_abort_idle();
+    if (only == "all" || only == "abort") case_abort_before_capture();
+    if (only == "all" || only == "drained") case_drained_mid_pattern();
     if (only == "all" || only == "throughput") case_throughput();
     $display("scan network testbench done: %0d errors", errors);
     if (errors != 0) $fatal(1, "scan network testbench failed");
