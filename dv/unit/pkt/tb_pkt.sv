@@ -1,0 +1,1491 @@
+// Packet path unit testbench
+
+module tb_pkt;
+  import cpn_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import "DPI-C" function int unsigned tb_crc32_word(
+    input int unsigned crc,
+    input int unsigned word
+  );
+  import "DPI-C" function void tb_rs_clear();
+  import "DPI-C" function void tb_rs_push(input int symbol);
+  import "DPI-C" function int tb_rs_encode(input int t);
+  import "DPI-C" function int tb_rs_parity(input int index);
+
+  function automatic cpn_cfg_t build_cfg();
+    cpn_cfg_t cfg;
+    cfg = CPN_CFG_DEFAULT;
+`ifdef FLIGHT
+    cfg.build = BUILD_FLIGHT;
+`endif
+    return cfg;
+  endfunction
+
+  localparam cpn_cfg_t CFG = build_cfg();
+  localparam bit FLIGHT = CFG.build == BUILD_FLIGHT;
+  localparam int SINK_NET = 0;
+  localparam int SINK_REPAIR = 1;
+  localparam int SINK_MBIST = 2;
+  localparam int WATCHDOG = 400000;
+
+  // Faults a test can put into a packet
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_CRC,
+    FAULT_RS_LAST,
+    FAULT_RS_FIX
+  } fault_e;
+
+  // A packet the dispatcher must deliver
+  class expected_pkt;
+    int          sink;
+    int          ptype;
+    int          src;
+    int          seq;
+    int unsigned words [$];
+  endclass
+
+  // A response packet as seen or predicted at one destination
+  class response;
+    int          ptype;
+    int unsigned words [$];
+    int unsigned mask0      = 32'hFFFF_FFFF;
+    int unsigned mask1      = 32'hFFFF_FFFF;
+    int unsigned mask3      = 32'hFFFF_FFFF;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n_in;
+  logic rst_n;
+
+  logic [WORD_W-1:0] tp_in_data;
+  logic tp_in_valid;
+  logic tp_in_ready;
+  logic [WORD_W-1:0] tp_out_data;
+  logic tp_out_valid;
+  logic tp_out_ready;
+  logic tp_in_last;
+  logic tp_in_keep_ok;
+  logic rx_valid, rx_ready, rx_last, rx_keep_ok;
+  logic [WORD_W-1:0] rx_data;
+  logic tx_valid, tx_ready, tx_last;
+  logic [WORD_W-1:0] tx_data;
+
+  logic mbx_valid, mbx_ready, mbx_last;
+  logic [WORD_W-1:0] mbx_data;
+  logic mbx_rsp_valid, mbx_rsp_ready, mbx_rsp_last, mbx_overflow;
+  logic [WORD_W-1:0] mbx_rsp_data;
+  logic port_abort;
+
+  logic buf_write_valid, buf_commit, buf_rollback;
+  logic [WORD_W-1:0] buf_write_data;
+  cpn_pkt_desc_t buf_commit_desc;
+  logic [11:0] buf_free_words;
+  logic [11:0] buf_freed_words;
+  logic [4:0] buf_free_descs;
+
+  logic framer_evt_valid, framer_evt_ready;
+  cpn_ack_evt_t framer_evt;
+  logic refused;
+  logic [SEQ_W-1:0] expected_port;
+  logic [SEQ_W-1:0] expected_mailbox;
+  logic [15:0] err_pulse;
+  logic uncorrectable;
+
+  logic pkt_valid, pkt_ready;
+  cpn_pkt_beat_t pkt_beat;
+
+  logic sink_valid[3];
+  logic sink_ready[3];
+  cpn_pkt_beat_t sink_beat[3];
+
+  cpn_src_e net_owner;
+  logic net_partial, net_any_active, net_drained;
+  logic [MAX_NODES-1:0] sticky_fail;
+  logic sticky_clear;
+  logic abort_pattern;
+  logic [WORD_W-1:0] status_word;
+
+  logic ctl_req_valid, ctl_req_ready;
+  cpn_ctl_req_t ctl_req;
+
+  logic resp_valid[3];
+  logic resp_ready[3];
+  cpn_resp_beat_t resp_beat[3];
+  logic merged_valid, merged_ready;
+  cpn_resp_beat_t merged_beat;
+  logic resp_rs;
+  logic [4:0] resp_t;
+
+  cpn_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n_in(rst_n_in),
+      .rst_n_out(rst_n)
+  );
+
+  // The ground port goes through its adapter. The flight port is driven
+  // straight into the framer, with TLAST and TKEEP from the testbench.
+  if (!FLIGHT) begin : g_ground_port
+    cpn_port_ground u_port (
+        .clk(clk),
+        .rst_n(rst_n),
+        .tp_in_data(tp_in_data),
+        .tp_in_valid(tp_in_valid),
+        .tp_in_ready(tp_in_ready),
+        .tp_out_data(tp_out_data),
+        .tp_out_valid(tp_out_valid),
+        .tp_out_ready(tp_out_ready),
+        .rx_valid(rx_valid),
+        .rx_ready(rx_ready),
+        .rx_data(rx_data),
+        .rx_last(rx_last),
+        .rx_keep_ok(rx_keep_ok),
+        .tx_valid(tx_valid),
+        .tx_ready(tx_ready),
+        .tx_data(tx_data),
+        .tx_last(tx_last),
+        .tx_abort(port_abort)
+    );
+  end else begin : g_flight_port
+    assign rx_valid = tp_in_valid;
+    assign tp_in_ready = rx_ready;
+    assign rx_data = tp_in_data;
+    assign rx_last = tp_in_last;
+    assign rx_keep_ok = tp_in_keep_ok;
+    assign tp_out_valid = tx_valid && !port_abort;
+    assign tx_ready = tp_out_ready || port_abort;
+    assign tp_out_data = tx_data;
+  end
+
+  cpn_framer #(
+      .CFG(CFG)
+  ) u_framer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_valid(rx_valid),
+      .port_ready(rx_ready),
+      .port_data(rx_data),
+      .port_last(rx_last),
+      .port_keep_ok(rx_keep_ok),
+      .port_abort(port_abort),
+      .mbx_valid(mbx_valid),
+      .mbx_ready(mbx_ready),
+      .mbx_data(mbx_data),
+      .mbx_last(mbx_last),
+      .buf_write_valid(buf_write_valid),
+      .buf_write_data(buf_write_data),
+      .buf_commit(buf_commit),
+      .buf_rollback(buf_rollback),
+      .buf_commit_desc(buf_commit_desc),
+      .buf_freed_words(buf_freed_words),
+      .buf_free_descs(buf_free_descs),
+      .evt_valid(framer_evt_valid),
+      .evt_ready(framer_evt_ready),
+      .evt(framer_evt),
+      .refused(refused),
+      .expected_port(expected_port),
+      .expected_mailbox(expected_mailbox),
+      .err_pulse(err_pulse),
+      .uncorrectable(uncorrectable)
+  );
+
+  cpn_pkt_buf u_pkt_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_valid(buf_write_valid),
+      .write_data(buf_write_data),
+      .commit(buf_commit),
+      .rollback(buf_rollback),
+      .commit_desc(buf_commit_desc),
+      .free_words(buf_free_words),
+      .freed_words(buf_freed_words),
+      .free_descs(buf_free_descs),
+      .out_valid(pkt_valid),
+      .out_ready(pkt_ready),
+      .out_beat(pkt_beat)
+  );
+
+  cpn_dispatch #(
+      .CFG(CFG)
+  ) u_dispatch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pkt_valid),
+      .in_ready(pkt_ready),
+      .in_beat(pkt_beat),
+      .net_valid(sink_valid[SINK_NET]),
+      .net_ready(sink_ready[SINK_NET]),
+      .net_beat(sink_beat[SINK_NET]),
+      .repair_valid(sink_valid[SINK_REPAIR]),
+      .repair_ready(sink_ready[SINK_REPAIR]),
+      .repair_beat(sink_beat[SINK_REPAIR]),
+      .mbist_valid(sink_valid[SINK_MBIST]),
+      .mbist_ready(sink_ready[SINK_MBIST]),
+      .mbist_beat(sink_beat[SINK_MBIST]),
+      .net_owner(net_owner),
+      .abort_pattern(abort_pattern),
+      .net_partial(net_partial),
+      .net_any_active(net_any_active),
+      .net_drained(net_drained),
+      .sticky_fail(sticky_fail),
+      .sticky_clear(sticky_clear),
+      .status_word(status_word),
+      .expected_port(expected_port),
+      .expected_mailbox(expected_mailbox),
+      .req_valid(ctl_req_valid),
+      .req_ready(ctl_req_ready),
+      .req(ctl_req),
+      .refused(refused)
+  );
+
+  cpn_ctl_resp u_ctl_resp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .framer_valid(framer_evt_valid),
+      .framer_ready(framer_evt_ready),
+      .framer_evt(framer_evt),
+      .dispatch_valid(ctl_req_valid),
+      .dispatch_ready(ctl_req_ready),
+      .dispatch_req(ctl_req),
+      .writer_valid(1'b0),
+      .writer_ready(),
+      .writer_evt('0),
+      .mbist_valid(1'b0),
+      .mbist_ready(),
+      .mbist_evt('0),
+      .out_valid(resp_valid[0]),
+      .out_ready(resp_ready[0]),
+      .out_beat(resp_beat[0])
+  );
+
+  cpn_resp_arb #(
+      .SOURCES(3)
+  ) u_resp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(resp_valid),
+      .in_ready(resp_ready),
+      .in_beat(resp_beat),
+      .out_valid(merged_valid),
+      .out_ready(merged_ready),
+      .out_beat(merged_beat)
+  );
+
+  cpn_resp_framer #(
+      .CFG(CFG)
+  ) u_resp_framer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(merged_valid),
+      .in_ready(merged_ready),
+      .in_beat(merged_beat),
+      .resp_rs(resp_rs),
+      .resp_t(resp_t),
+      .port_abort(port_abort),
+      .port_valid(tx_valid),
+      .port_ready(tx_ready),
+      .port_data(tx_data),
+      .port_last(tx_last),
+      .mbx_valid(mbx_rsp_valid),
+      .mbx_ready(mbx_rsp_ready),
+      .mbx_data(mbx_rsp_data),
+      .mbx_last(mbx_rsp_last),
+      .mbx_overflow(mbx_overflow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+
+  // Port words with TLAST in bit 32 and a bad TKEEP in bit 33
+  logic [33:0] port_q[$];
+  logic port_last_seen;
+  int unsigned mbx_q[$];
+  bit mbx_last_q[$];
+  string only = "";
+  string prefix = "";
+  int port_gap_pct = 0;
+  bit allow_rs_off = 0;
+  int sink_stall_pct = 0;
+  int egress_stall_pct = 0;
+  bit sink_block[3] = '{0, 0, 0};
+
+  expected_pkt exp_disp[2][$];
+  response exp_resp[2][$];
+  int model_seq[2];
+  int resp_seq_seen[2];
+  int errors = 0;
+  int case_errors = 0;
+  int cycle = 0;
+
+  // Counters of observed events
+  int port_words_taken = 0;
+  int net_beats_taken = 0;
+  int uncorrectable_pulses = 0;
+  int sticky_clear_pulses = 0;
+  int abort_pattern_pulses = 0;
+  int port_stall_cycles = 0;
+  int last_net_cycle = 0;
+  int first_port_cycle = -1;
+  int last_port_cycle = 0;
+
+  // Beats of the packet each sink is taking
+  int unsigned sink_words[3][$];
+  cpn_pkt_desc_t sink_desc[3];
+
+  // Response log source (FAIL_LOG) driven by the testbench
+  cpn_resp_beat_t log_q[$];
+
+  function automatic void fail(string text);
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    errors++;
+    case_errors++;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  // Test port ingress
+  always @(posedge clk) begin
+    if (tp_in_valid && tp_in_ready) begin
+      port_words_taken++;
+      if (first_port_cycle < 0) first_port_cycle = cycle;
+      last_port_cycle = cycle;
+    end
+    if (tp_in_valid && !tp_in_ready && rst_n) port_stall_cycles++;
+    if (!rst_n_in) begin
+      tp_in_valid <= 1'b0;
+    end else if (!(tp_in_valid && !tp_in_ready)) begin
+      if (port_q.size() != 0 && $urandom_range(99) >= port_gap_pct) begin
+        tp_in_valid <= 1'b1;
+        {tp_in_keep_ok, tp_in_last, tp_in_data} <= port_q.pop_front() ^ 34'h2_0000_0000;
+      end else begin
+        tp_in_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Mailbox offers whole packets
+  always @(posedge clk) begin
+    if (!rst_n_in) begin
+      mbx_valid <= 1'b0;
+    end else if (!(mbx_valid && !mbx_ready)) begin
+      if (mbx_q.size() != 0) begin
+        mbx_valid <= 1'b1;
+        mbx_data  <= mbx_q.pop_front();
+        mbx_last  <= mbx_last_q.pop_front();
+      end else begin
+        mbx_valid <= 1'b0;
+      end
+    end
+  end
+
+  // FAIL_LOG source
+  always @(posedge clk) begin
+    if (!rst_n_in) begin
+      resp_valid[1] <= 1'b0;
+    end else if (!(resp_valid[1] && !resp_ready[1])) begin
+      if (log_q.size() != 0) begin
+        resp_valid[1] <= 1'b1;
+        resp_beat[1]  <= log_q.pop_front();
+      end else begin
+        resp_valid[1] <= 1'b0;
+      end
+    end
+  end
+
+  assign resp_valid[2] = 1'b0;
+  assign resp_beat[2]  = '0;
+
+  // Unit sinks with random backpressure
+  for (genvar sink = 0; sink < 3; sink++) begin : g_sink
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        sink_ready[sink] <= 1'b0;
+        sink_words[sink].delete();
+      end else begin
+        if (sink_valid[sink] && sink_ready[sink]) check_beat(sink, sink_beat[sink]);
+        sink_ready[sink] <= !sink_block[sink] && $urandom_range(99) >= sink_stall_pct;
+      end
+    end
+  end
+
+  // Egress readiness
+  always @(posedge clk) begin
+    tp_out_ready <= $urandom_range(99) >= egress_stall_pct;
+  end
+  assign mbx_rsp_ready = 1'b1;
+
+  // Event counters
+  always @(posedge clk) begin
+    if (rst_n && uncorrectable) uncorrectable_pulses++;
+    if (rst_n && sticky_clear) sticky_clear_pulses++;
+    if (rst_n && abort_pattern) begin
+      abort_pattern_pulses++;
+      if (sink_valid[SINK_NET]) fail("pattern abort together with a network beat");
+    end
+    if (rst_n && mbx_overflow) fail("mailbox overflow flagged");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch checker
+  // ---------------------------------------------------------------------------
+
+  task automatic check_beat(input int sink, input cpn_pkt_beat_t beat);
+    expected_pkt expect_pkt;
+    if (sink == SINK_NET) begin
+      net_beats_taken++;
+      last_net_cycle = cycle;
+    end
+    if (beat.sop) begin
+      sink_words[sink].delete();
+      sink_desc[sink] = beat.desc;
+    end else if (beat.desc != sink_desc[sink]) begin
+      fail($sformatf("sink %0d: descriptor changed inside a packet", sink));
+    end
+    if (!beat.empty) sink_words[sink].push_back(beat.data);
+    if (!beat.eop) return;
+    if (exp_disp[beat.desc.src].size() == 0) begin
+      fail($sformatf(
+           "sink %0d: unexpected packet type %0h seq %0d", sink, beat.desc.ptype, beat.desc.seq));
+      return;
+    end
+    expect_pkt = exp_disp[beat.desc.src].pop_front();
+    if (expect_pkt.sink != sink || expect_pkt.ptype != int'(beat.desc.ptype) ||
+        expect_pkt.src != int'(beat.desc.src) || expect_pkt.seq != int'(beat.desc.seq)) begin
+      fail($sformatf(
+           "sink %0d: got type %0h src %0d seq %0d, expected sink %0d type %0h src %0d seq %0d",
+           sink,
+           beat.desc.ptype,
+           beat.desc.src,
+           beat.desc.seq,
+           expect_pkt.sink,
+           expect_pkt.ptype,
+           expect_pkt.src,
+           expect_pkt.seq
+           ));
+      return;
+    end
+    if (int'(beat.desc.length) != expect_pkt.words.size() ||
+        sink_words[sink].size() != expect_pkt.words.size()) begin
+      fail($sformatf(
+           "sink %0d seq %0d: %0d words, expected %0d",
+           sink,
+           beat.desc.seq,
+           sink_words[sink].size(),
+           expect_pkt.words.size()
+           ));
+      return;
+    end
+    foreach (expect_pkt.words[i]) begin
+      if (sink_words[sink][i] != expect_pkt.words[i]) begin
+        fail($sformatf(
+             "sink %0d seq %0d: word %0d is %08h, expected %08h",
+             sink,
+             beat.desc.seq,
+             i,
+             sink_words[sink][i],
+             expect_pkt.words[i]
+             ));
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Egress parser, one per destination
+  // ---------------------------------------------------------------------------
+
+  int unsigned egress_words[2][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      egress_words[0].delete();
+      egress_words[1].delete();
+    end else begin
+      if (tp_out_valid && tp_out_ready) begin
+        egress_words[0].push_back(tp_out_data);
+        parse_egress(0);
+        if (FLIGHT && tx_last != (egress_words[0].size() == 0)) fail("TLAST misplaced on egress");
+      end
+      if (mbx_rsp_valid && mbx_rsp_ready) begin
+        egress_words[1].push_back(mbx_rsp_data);
+        parse_egress(1);
+        if (mbx_rsp_last != (egress_words[1].size() == 0)) fail("mailbox last marker misplaced");
+      end
+    end
+  end
+
+  function automatic int data_words_of(int t);
+    return (255 - 2 * t) / 4;
+  endfunction
+
+  function automatic int parity_words_of(int t);
+    return (2 * t + 3) / 4;
+  endfunction
+
+  // Port words a response of this header takes
+  function automatic int total_words(int length, bit rs, int t);
+    int body;
+    int codewords;
+    body = length + 1;
+    if (!rs) return 2 + body;
+    codewords = (body + data_words_of(t) - 1) / data_words_of(t);
+    return 2 + body + codewords * parity_words_of(t);
+  endfunction
+
+  task automatic parse_egress(input int dest);
+    cpn_hdr_t hdr;
+    int total;
+    int t;
+    int position;
+    int unsigned body[$];
+    int unsigned crc;
+    response got;
+    if (egress_words[dest].size() < 2) return;
+    hdr = {egress_words[dest][0], egress_words[dest][1]};
+    if (!cpn_hdr_ok(hdr)) begin
+      fail($sformatf("egress %0d: bad response header %016h", dest, hdr));
+      egress_words[dest].delete();
+      return;
+    end
+    t = int'(hdr.t_minus1) + 1;
+    total = total_words(int'(hdr.length), hdr.rs, t);
+    if (egress_words[dest].size() < total) return;
+
+    // Strip and check the parity of every codeword
+    position = 2;
+    while (position < total) begin
+      int data_count;
+      int remaining;
+      remaining = int'(hdr.length) + 1 - body.size();
+      data_count = hdr.rs ? ((remaining < data_words_of(t)) ? remaining : data_words_of(t)) :
+          remaining;
+      if (hdr.rs) tb_rs_clear();
+      for (int i = 0; i < data_count; i++) begin
+        int unsigned word;
+        word = egress_words[dest][position+i];
+        body.push_back(word);
+        if (hdr.rs) for (int b = 0; b < 4; b++) tb_rs_push(int'((word >> (8 * b)) & 8'hFF));
+      end
+      position += data_count;
+      if (hdr.rs) begin
+        int parity_count;
+        parity_count = tb_rs_encode(t);
+        for (int p = 0; p < parity_words_of(t) * 4; p++) begin
+          int unsigned symbol;
+          symbol = (egress_words[dest][position+p/4] >> (8 * (p % 4))) & 8'hFF;
+          if (symbol != ((p < parity_count) ? tb_rs_parity(p) : 0)) begin
+            fail($sformatf("egress %0d: parity symbol %0d wrong", dest, p));
+          end
+        end
+        position += parity_words_of(t);
+      end
+    end
+
+    // Check the CRC-32 with zlib
+    crc = 0;
+    crc = tb_crc32_word(crc, egress_words[dest][0]);
+    crc = tb_crc32_word(crc, egress_words[dest][1]);
+    for (int i = 0; i < int'(hdr.length); i++) crc = tb_crc32_word(crc, body[i]);
+    if (crc != body[hdr.length]) fail($sformatf("egress %0d: CRC-32 mismatch", dest));
+    if (int'(hdr.seq) != resp_seq_seen[dest]) begin
+      fail($sformatf(
+           "egress %0d: response sequence %0d, expected %0d", dest, hdr.seq, resp_seq_seen[dest]));
+    end
+    resp_seq_seen[dest] = int'(hdr.seq) + 1;
+    if (hdr.rs != (resp_rs || FLIGHT) || (hdr.rs && t != int'(resp_t))) begin
+      fail("response coding differs from CTRL");
+    end
+
+    got = new;
+    got.ptype = int'(hdr.ptype);
+    for (int i = 0; i < int'(hdr.length); i++) got.words.push_back(body[i]);
+    for (int i = 0; i < total; i++) void'(egress_words[dest].pop_front());
+    match_response(dest, got);
+  endtask
+
+  // Find the response among those predicted; order between classes is free
+  task automatic match_response(input int dest, input response got);
+    foreach (exp_resp[dest][i]) begin
+      response candidate;
+      bit same;
+      candidate = exp_resp[dest][i];
+      same = candidate.ptype == got.ptype && candidate.words.size() == got.words.size();
+      if (same) begin
+        foreach (got.words[w]) begin
+          int unsigned mask;
+          mask = (w == 0) ? candidate.mask0 : (w == 1) ? candidate.mask1 :
+              (w == 3) ? candidate.mask3 : 32'hFFFF_FFFF;
+          if (((got.words[w] ^ candidate.words[w]) & mask) != 0) same = 0;
+        end
+      end
+      if (same) begin
+        exp_resp[dest].delete(i);
+        return;
+      end
+    end
+    fail($sformatf("egress %0d: unexpected response type %0h words %p", dest, got.ptype, got.words
+         ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packet builder and model
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned header_word0(int ptype, bit rs, int t, bit ack_req, int length);
+    cpn_hdr_t hdr;
+    hdr = '0;
+    hdr.sync = SYNC_BYTE;
+    hdr.ptype = cpn_pkt_type_e'(ptype);
+    hdr.rs = rs;
+    hdr.t_minus1 = rs ? 4'(t - 1) : 4'd0;
+    hdr.ack_req = ack_req;
+    hdr.length = LEN_W'(length);
+    return hdr[63:32];
+  endfunction
+
+  function automatic void make_header(output int unsigned word0, output int unsigned word1,
+                                      input int ptype, input bit rs, input int t, input bit ack_req,
+                                      input int length, input int seq);
+    cpn_hdr_t hdr;
+    hdr = '0;
+    hdr.sync = SYNC_BYTE;
+    hdr.ptype = cpn_pkt_type_e'(ptype);
+    hdr.rs = rs;
+    hdr.t_minus1 = rs ? 4'(t - 1) : 4'd0;
+    hdr.ack_req = ack_req;
+    hdr.length = LEN_W'(length);
+    hdr.seq = SEQ_W'(seq);
+    hdr.crc8 = cpn_crc8(hdr[63:8]);
+    word0 = hdr[63:32];
+    word1 = hdr[31:0];
+  endfunction
+
+  // Build the port words of one packet
+  function automatic void build_packet(output int unsigned words[$], input int ptype,
+                                       input int length, input int seq, input bit ack_req,
+                                       input bit rs, input int t, input fault_e fault,
+                                       input int unsigned payload[$]);
+    int unsigned word0, word1, crc;
+    int unsigned body[$];
+    make_header(word0, word1, ptype, rs, t, ack_req, length, seq);
+    words.delete();
+    words.push_back(word0);
+    words.push_back(word1);
+    crc = tb_crc32_word(0, word0);
+    crc = tb_crc32_word(crc, word1);
+    for (int i = 0; i < length; i++) begin
+      body.push_back(payload[i]);
+      crc = tb_crc32_word(crc, payload[i]);
+    end
+    if (fault == FAULT_CRC) crc ^= 32'h0000_0100;
+    body.push_back(crc);
+    if (!rs) begin
+      foreach (body[i]) words.push_back(body[i]);
+      return;
+    end
+
+    // Cut the body into codewords and add parity
+    for (int start = 0; start < body.size(); start += data_words_of(t)) begin
+      int count;
+      int unsigned codeword[$];
+      int parity_count;
+      bit last_codeword;
+      count = body.size() - start;
+      if (count > data_words_of(t)) count = data_words_of(t);
+      last_codeword = start + count >= body.size();
+      tb_rs_clear();
+      for (int i = 0; i < count; i++) begin
+        codeword.push_back(body[start+i]);
+        for (int b = 0; b < 4; b++) tb_rs_push(int'((body[start+i] >> (8 * b)) & 8'hFF));
+      end
+      parity_count = tb_rs_encode(t);
+      for (int p = 0; p < parity_words_of(t); p++) begin
+        int unsigned word;
+        word = 0;
+        for (int b = 0; b < 4; b++) begin
+          if (4 * p + b < parity_count) word |= int'(tb_rs_parity(4 * p + b)) << (8 * b);
+        end
+        codeword.push_back(word);
+      end
+
+      // Corrupt symbols: t of them is still correctable, t + 3 is not
+      if ((fault == FAULT_RS_LAST && last_codeword) || fault == FAULT_RS_FIX) begin
+        int errors_wanted;
+        errors_wanted = (fault == FAULT_RS_FIX) ? t : t + 3;
+        for (int e = 0; e < errors_wanted; e++) begin
+          int symbol;
+          symbol = (e * 7 + 3) % (4 * count + 2 * t);
+          codeword[symbol/4] ^= (32'h5A + e) << (8 * (symbol % 4));
+        end
+      end
+      foreach (codeword[i]) words.push_back(codeword[i]);
+    end
+  endfunction
+
+  function automatic response make_error(int src, int ptype, int seq, int cause, int expected,
+                                         int hunt);
+    response r;
+    r = new;
+    r.ptype = int'(PKT_ERROR);
+    r.words.push_back({expected[15:0], seq[15:0]});
+    r.words.push_back({hunt[15:0], 7'd0, src[0], ptype[3:0], cause[3:0]});
+    r.mask0 = 32'hFFFF_FFFF;
+    r.mask1 = 32'hFFFF_FFFF;
+    return r;
+  endfunction
+
+  function automatic response make_ack(int src, int ptype, int seq);
+    response r;
+    r = new;
+    r.ptype = int'(PKT_ACK);
+    r.words.push_back({11'd0, src[0], ptype[3:0], seq[15:0]});
+    r.words.push_back(0);
+    r.mask0 = 32'hFFFF_FFFF;
+    r.mask1 = 32'hFFFF_FFFF;
+    return r;
+  endfunction
+
+  // Predict what happens to a packet and queue its words at its source
+  task automatic send(input int src, input int ptype, input int length, input int seq,
+                      input bit ack_req = 0, input bit rs = 0, input int t = 1,
+                      input fault_e fault = FAULT_NONE, input int unsigned control_word = 0);
+    int unsigned payload[$];
+    int unsigned words[$];
+    int cause;
+    int limit;
+    bit refuse;
+    if (FLIGHT && !rs && !allow_rs_off) begin
+      rs = 1;
+      t  = 8;
+    end
+    for (int i = 0; i < length; i++)
+      payload.push_back(ptype == int'(PKT_CONTROL) ? control_word : $urandom());
+    build_packet(words, ptype, length, seq, ack_req, rs, t, fault, payload);
+
+    // Verdict in the order of the specification
+    limit = 1024;
+    if (src == 1) begin
+      limit = 0;
+      for (int candidate = 0; candidate <= 256; candidate++) begin
+        if (total_words(candidate, rs, t) <= 256) limit = candidate;
+      end
+    end
+    cause = 0;
+    if (length > limit || (ptype == int'(PKT_REPAIR) && length % 3 != 0))
+      cause = int'(CAUSE_LENGTH);
+    else if (!cpn_type_is_ingress(4'(ptype))) cause = int'(CAUSE_TYPE);
+    else if (FLIGHT && !rs) cause = int'(CAUSE_RS_OFF);
+    else if (fault == FAULT_RS_LAST) cause = int'(CAUSE_RS);
+    else if (fault == FAULT_CRC) cause = int'(CAUSE_CRC);
+    else if (seq != model_seq[src]) cause = int'(CAUSE_SEQ);
+
+    if (cause != 0) begin
+      exp_resp[src].push_back(make_error(src, ptype, seq, cause, model_seq[src], 0));
+    end else begin
+      model_seq[src] = (model_seq[src] + 1) % 65536;
+      refuse = 0;
+      if (ptype == int'(PKT_STREAM) || ptype == int'(PKT_CONFIG)) begin
+        refuse = src != int'(net_owner) || (ptype == int'(PKT_CONFIG) && net_partial) ||
+            (ptype == int'(PKT_STREAM) && !net_any_active);
+      end
+      if (refuse) begin
+        response r;
+        r = make_error(src, ptype, seq, int'(CAUSE_REFUSED), 0, 0);
+        r.mask0 = 32'h0000_FFFF;
+        exp_resp[src].push_back(r);
+      end else if (ptype == int'(PKT_CONTROL)) begin
+        if (length != 0 && control_word[0]) begin
+          response r;
+          r = new;
+          r.ptype = int'(PKT_STATUS);
+          r.words.push_back(sticky_fail[31:0]);
+          r.words.push_back(sticky_fail[63:32]);
+          r.words.push_back(status_word);
+          r.words.push_back({16'(model_seq[1]), 16'(model_seq[0])});
+          // Packets accepted behind the CONTROL can advance these numbers
+          r.mask3 = 32'h0;
+          r.mask0 = 32'hFFFF_FFFF;
+          r.mask1 = 32'hFFFF_FFFF;
+          exp_resp[src].push_back(r);
+        end
+        if (ack_req) exp_resp[src].push_back(make_ack(src, ptype, seq));
+      end else begin
+        expected_pkt e;
+        e = new;
+        e.sink = (ptype == int'(PKT_REPAIR)) ? SINK_REPAIR :
+            (ptype == int'(PKT_MBIST)) ? SINK_MBIST : SINK_NET;
+        e.ptype = ptype;
+        e.src = src;
+        e.seq = seq;
+        e.words = payload;
+        exp_disp[src].push_back(e);
+        if (ack_req && e.sink == SINK_NET) exp_resp[src].push_back(make_ack(src, ptype, seq));
+      end
+    end
+
+    if (src == 0) begin
+      foreach (words[i]) port_q.push_back({1'b0, i == words.size() - 1, words[i]});
+    end else begin
+      foreach (words[i]) begin
+        mbx_q.push_back(words[i]);
+        mbx_last_q.push_back(i == words.size() - 1);
+      end
+    end
+  endtask
+
+  // Queue a FAIL_LOG response from the network side
+  task automatic send_log(input int dest, input int length);
+    response r;
+    r = new;
+    r.ptype = int'(PKT_FAIL_LOG);
+    r.mask0 = 32'hFFFF_FFFF;
+    r.mask1 = 32'hFFFF_FFFF;
+    for (int i = 0; i < length; i++) begin
+      cpn_resp_beat_t beat;
+      beat.desc.ptype = PKT_FAIL_LOG;
+      beat.desc.dest = cpn_dest_e'(dest);
+      beat.desc.length = LEN_W'(length);
+      beat.sop = i == 0;
+      beat.eop = i == length - 1;
+      beat.data = $urandom();
+      r.words.push_back(beat.data);
+      log_q.push_back(beat);
+    end
+    exp_resp[dest].push_back(r);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case control
+  // ---------------------------------------------------------------------------
+
+  function automatic bit all_done();
+    return port_q.size() == 0 && mbx_q.size() == 0 && log_q.size() == 0 &&
+        exp_disp[0].size() == 0 && exp_disp[1].size() == 0 && exp_resp[0].size() == 0 && exp_resp[1].size() == 0;
+  endfunction
+
+  task automatic start_case(input string name);
+    case_errors = 0;
+    $display("Case %s: running", name);
+  endtask
+
+  // Wait for every prediction to come true, then for a quiet spell
+  task automatic end_case(input string name);
+    int waited;
+    waited = 0;
+    while (!all_done() && waited < WATCHDOG) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!all_done()) begin
+      fail($sformatf(
+           "timed out with %0d port words, %0d packets and %0d+%0d responses pending",
+           port_q.size(),
+           exp_disp[0].size() + exp_disp[1].size(),
+           exp_resp[0].size(),
+           exp_resp[1].size()
+           ));
+      foreach (exp_resp[0][i])
+      $display("  pending port response type %0h %p", exp_resp[0][i].ptype, exp_resp[0][i].words);
+      foreach (exp_resp[1][i])
+      $display(
+          "  pending mailbox response type %0h %p", exp_resp[1][i].ptype, exp_resp[1][i].words
+      );
+    end
+    repeat (300) @(posedge clk);
+    if (expected_port != 16'(model_seq[0]) || expected_mailbox != 16'(model_seq[1])) begin
+      fail($sformatf(
+           "expected numbers %0d/%0d, model %0d/%0d",
+           expected_port,
+           expected_mailbox,
+           model_seq[0],
+           model_seq[1]
+           ));
+    end
+    if (case_errors == 0) $display("PASS %s%s", prefix, name);
+    else $display("FAIL %s%s", prefix, name);
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    rst_n_in = 1'b0;
+    port_q.delete();
+    mbx_q.delete();
+    mbx_last_q.delete();
+    log_q.delete();
+    exp_disp[0].delete();
+    exp_disp[1].delete();
+    exp_resp[0].delete();
+    exp_resp[1].delete();
+    model_seq[0] = 0;
+    model_seq[1] = 0;
+    resp_seq_seen[0] = 0;
+    resp_seq_seen[1] = 0;
+    repeat (cycles) @(posedge clk);
+    #0.5 rst_n_in = 1'b1;
+  endtask
+
+  task automatic set_defaults();
+    net_owner = SRC_PORT;
+    net_partial = 1'b0;
+    net_any_active = 1'b1;
+    net_drained = 1'b1;
+    port_abort = 1'b0;
+    allow_rs_off = 0;
+    port_gap_pct = 0;
+    sink_stall_pct = 0;
+    egress_stall_pct = 0;
+    sink_block = '{0, 0, 0};
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+
+  task automatic case_reset_first_cycle();
+    int low_cycles;
+    start_case("reset_first_cycle");
+    rst_n_in = 1'b0;
+    repeat (4) @(posedge clk);
+    if (tp_in_ready || tp_out_valid) fail("port active in reset");
+    send(0, int'(PKT_STREAM), 4, 0, 1);
+    send(1, int'(PKT_REPAIR), 3, 0, 0);
+
+    // Release and find the first edge at which the port takes a word
+    #0.5 rst_n_in = 1'b1;
+    low_cycles = 0;
+    while (!(tp_in_ready && tp_in_valid)) begin
+      @(posedge clk);
+      low_cycles++;
+      if (low_cycles > 10) break;
+    end
+    $display("  first ingress transfer at edge %0d after release", low_cycles);
+    if (low_cycles != 4) fail($sformatf("first transfer at edge %0d, specified 4", low_cycles));
+    end_case("reset_first_cycle");
+  endtask
+
+  task automatic case_back_to_back();
+    int seq;
+    int mbx_seq;
+    start_case("back_to_back_backpressure");
+    sink_stall_pct = 30;
+    egress_stall_pct = 30;
+    port_gap_pct = 20;
+    seq = model_seq[0];
+    mbx_seq = model_seq[1];
+    for (int i = 0; i < 60; i++) begin
+      int kind;
+      int length;
+      kind   = $urandom_range(3);
+      length = (kind == 2) ? 3 * $urandom_range(0, 20) : $urandom_range(0, 80);
+      case (kind)
+        0: send(0, int'(PKT_STREAM), length, seq++, $urandom_range(1));
+        1: send(0, int'(PKT_CONFIG), length, seq++, $urandom_range(1));
+        2: send(0, int'(PKT_REPAIR), length, seq++, 0);
+        default: send(0, int'(PKT_MBIST), length, seq++, 0);
+      endcase
+      if (i % 6 == 0) send(1, int'(PKT_REPAIR), 6, mbx_seq++, 0);
+      if (i % 10 == 0) send_log(i % 20 == 0 ? 0 : 1, $urandom_range(1, 40));
+    end
+    end_case("back_to_back_backpressure");
+  endtask
+
+  task automatic case_hunt();
+    int unsigned garbage;
+    start_case("bad_header_hunt");
+    garbage = 7;
+    for (int i = 0; i < garbage; i++) port_q.push_back({2'b00, 32'h1234_0000 + i});
+    exp_resp[0].push_back(make_error(0, 0, 0, int'(CAUSE_HEADER), model_seq[0], garbage));
+    send(0, int'(PKT_STREAM), 10, model_seq[0], 1);
+    // A single stray word between packets
+    port_q.push_back({2'b00, 32'hC500_0000});
+    exp_resp[0].push_back(make_error(0, 0, 0, int'(CAUSE_HEADER), model_seq[0], 1));
+    send(0, int'(PKT_CONFIG), 5, model_seq[0], 1);
+    end_case("bad_header_hunt");
+  endtask
+
+  task automatic case_seq_resend();
+    int base;
+    start_case("wrong_seq_resend");
+    sink_stall_pct = 20;
+    base = model_seq[0];
+    send(0, int'(PKT_STREAM), 20, base, 0);
+    send(0, int'(PKT_STREAM), 20, base + 1, 0);
+    send(0, int'(PKT_STREAM), 20, base + 3, 0);
+    send(0, int'(PKT_STREAM), 20, base + 4, 0);
+    send(0, int'(PKT_STREAM), 20, base + 2, 1);
+    send(0, int'(PKT_STREAM), 20, base + 3, 1);
+    send(0, int'(PKT_STREAM), 20, base + 4, 1);
+    end_case("wrong_seq_resend");
+  endtask
+
+  task automatic case_crc_fail();
+    int pulses;
+    start_case("crc_failure");
+    pulses = uncorrectable_pulses;
+    send(0, int'(PKT_REPAIR), 9, model_seq[0], 0, 0, 1, FAULT_CRC);
+    send(0, int'(PKT_REPAIR), 9, model_seq[0], 0);
+    send(1, int'(PKT_MBIST), 4, model_seq[1], 0, 0, 1, FAULT_CRC);
+    send(1, int'(PKT_MBIST), 4, model_seq[1], 0);
+    end_case("crc_failure");
+    if (uncorrectable_pulses - pulses != 2) begin
+      fail($sformatf("%0d uncorrectable pulses, expected 2", uncorrectable_pulses - pulses));
+      $display("FAIL %scrc_failure_interrupt", prefix);
+    end else begin
+      $display("PASS %scrc_failure_interrupt", prefix);
+    end
+  endtask
+
+  task automatic case_lengths();
+    int pulses;
+    start_case("lengths_0_1024_1025");
+    sink_stall_pct = 10;
+    send(0, int'(PKT_STREAM), 0, model_seq[0], 1);
+    send(0, int'(PKT_STREAM), 1024, model_seq[0], 1);
+    send(0, int'(PKT_STREAM), 1025, model_seq[0], 1);
+    send(0, int'(PKT_REPAIR), 4, model_seq[0], 0);
+    send(0, int'(PKT_CONFIG), 1, model_seq[0], 1);
+    send(1, int'(PKT_REPAIR), 252, model_seq[1], 0);
+    send(1, int'(PKT_STREAM), 254, model_seq[1], 0);
+    send(1, int'(PKT_REPAIR), 3, model_seq[1], 0);
+    end_case("lengths_0_1024_1025");
+  endtask
+
+  task automatic case_type();
+    start_case("unknown_type");
+    send(0, 7, 5, model_seq[0], 1);
+    send(0, int'(PKT_ACK), 2, model_seq[0], 1);
+    send(0, int'(PKT_MBIST), 2, model_seq[0], 0);
+    end_case("unknown_type");
+  endtask
+
+  task automatic case_buffer_full();
+    int stalls;
+    start_case("buffer_full");
+    sink_block[SINK_NET] = 1;
+    stalls = port_stall_cycles;
+    for (int i = 0; i < 4; i++) send(0, int'(PKT_STREAM), 1024, model_seq[0], 0);
+    repeat (5000) @(posedge clk);
+    if (port_stall_cycles - stalls < 1000) fail("port was not held while the buffer was full");
+    if (buf_free_words > 12'd1024) fail("buffer did not fill");
+    sink_block[SINK_NET] = 0;
+    end_case("buffer_full");
+  endtask
+
+  task automatic case_reset_mid_traffic();
+    start_case("reset_mid_traffic");
+    sink_stall_pct = 20;
+    for (int i = 0; i < 10; i++) send(0, int'(PKT_STREAM), 200, model_seq[0], 1);
+    send(1, int'(PKT_REPAIR), 30, model_seq[1], 0);
+    repeat (700) @(posedge clk);
+    reset_dut(3);
+    sink_stall_pct = 0;
+    send(0, int'(PKT_STREAM), 8, 0, 1);
+    send(1, int'(PKT_MBIST), 8, 0, 1);
+    end_case("reset_mid_traffic");
+  endtask
+
+  task automatic case_refusal();
+    start_case("refusal_by_owner");
+    net_owner = SRC_MAILBOX;
+    send(0, int'(PKT_STREAM), 10, model_seq[0], 1);
+    send(0, int'(PKT_CONFIG), 4, model_seq[0], 1);
+    send(0, int'(PKT_REPAIR), 3, model_seq[0], 0);
+    send(1, int'(PKT_STREAM), 10, model_seq[1], 1);
+    end_case("refusal_by_owner");
+    net_owner = SRC_PORT;
+
+    start_case("refusal_partial_and_inactive");
+    net_partial = 1'b1;
+    send(0, int'(PKT_CONFIG), 4, model_seq[0], 1);
+    send(0, int'(PKT_STREAM), 4, model_seq[0], 1);
+    end_case("refusal_partial_and_inactive_1");
+    net_partial = 1'b0;
+    net_any_active = 1'b0;
+    send(0, int'(PKT_STREAM), 4, model_seq[0], 1);
+    send(0, int'(PKT_CONFIG), 4, model_seq[0], 1);
+    end_case("refusal_partial_and_inactive");
+    net_any_active = 1'b1;
+  endtask
+
+  task automatic case_control_drained();
+    int clears;
+    start_case("control_waits_for_drained");
+    net_drained = 1'b0;
+    sticky_fail = 64'h8000_0000_0000_0005;
+    status_word = 32'hABCD_0123;
+    clears = sticky_clear_pulses;
+    send(0, int'(PKT_STREAM), 16, model_seq[0], 0);
+    send(0, int'(PKT_CONTROL), 1, model_seq[0], 1, 0, 1, FAULT_NONE, 32'h3);
+    send(0, int'(PKT_REPAIR), 3, model_seq[0], 0);
+    repeat (400) @(posedge clk);
+    if (exp_resp[0].size() != 2) fail("CONTROL answered before the network drained");
+    if (sticky_clear_pulses != clears) fail("sticky clear before the network drained");
+    if (exp_disp[0].size() != 1) fail("packet behind CONTROL did not wait");
+    net_drained = 1'b1;
+    end_case("control_waits_for_drained");
+    if (sticky_clear_pulses - clears != 1) fail("sticky clear not pulsed once");
+  endtask
+
+  task automatic case_abort();
+    int unsigned words[$];
+    int unsigned payload[$];
+    int seq;
+    start_case("port_abort");
+    seq = model_seq[0];
+    for (int i = 0; i < 40; i++) payload.push_back($urandom());
+    build_packet(words, int'(PKT_STREAM), 40, seq, 0, FLIGHT, 8, FAULT_NONE, payload);
+    for (int i = 0; i < 20; i++) port_q.push_back({2'b00, words[i]});
+    repeat (100) @(posedge clk);
+    port_abort = 1'b1;
+    repeat (5) @(posedge clk);
+    send(1, int'(PKT_REPAIR), 3, model_seq[1], 0);
+    for (int i = 0; i < 10; i++) port_q.push_back({2'b00, $urandom()});
+    repeat (200) @(posedge clk);
+    if (port_q.size() != 0) fail("port words not drained while aborted");
+    exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_ABORTED), seq, 0));
+    port_abort = 1'b0;
+    repeat (20) @(posedge clk);
+    send(0, int'(PKT_STREAM), 40, seq, 1);
+    end_case("port_abort");
+  endtask
+
+  task automatic case_mailbox_limits();
+    start_case("mailbox_length_limit");
+    net_owner = SRC_MAILBOX;
+    send(1, int'(PKT_STREAM), 253, model_seq[1], 1);
+    send(1, int'(PKT_STREAM), 254, model_seq[1], 1);
+    send(1, int'(PKT_STREAM), 200, model_seq[1], 1, 1, 16);
+    send(1, int'(PKT_STREAM), 220, model_seq[1], 1, 1, 16);
+    end_case("mailbox_length_limit");
+    net_owner = SRC_PORT;
+  endtask
+
+  task automatic case_rs();
+    int seq;
+    start_case("rs_clean_and_corrected");
+    sink_stall_pct = 10;
+    send(0, int'(PKT_STREAM), 300, model_seq[0], 1, 1, 16);
+    send(0, int'(PKT_STREAM), 100, model_seq[0], 1, 1, 3, FAULT_RS_FIX);
+    send(0, int'(PKT_REPAIR), 60, model_seq[0], 0, 1, 16, FAULT_RS_FIX);
+    send(0, int'(PKT_STREAM), 0, model_seq[0], 1, 1, 1);
+    end_case("rs_clean_and_corrected");
+
+    start_case("rs_uncorrectable_then_next");
+    seq = model_seq[0];
+    send(0, int'(PKT_STREAM), 120, seq, 1, 1, 16, FAULT_RS_LAST);
+    send(0, int'(PKT_STREAM), 30, seq + 1, 1, 1, 16);
+    send(0, int'(PKT_STREAM), 120, seq, 1, 1, 16);
+    send(0, int'(PKT_STREAM), 30, seq + 1, 1, 1, 16);
+    end_case("rs_uncorrectable_then_next");
+
+    start_case("rs_on_then_off");
+    port_gap_pct   = 15;
+    sink_stall_pct = 15;
+    for (int i = 0; i < 6; i++) begin
+      send(0, int'(PKT_STREAM), 150, model_seq[0], 1, 1, 16);
+      send(0, int'(PKT_STREAM), 40, model_seq[0], 1, 0);
+      send(0, int'(PKT_STREAM), 3, model_seq[0], 1, 0);
+      send(0, int'(PKT_STREAM), 70, model_seq[0], 1, 1, 5);
+    end
+    end_case("rs_on_then_off");
+  endtask
+
+  task automatic case_resp_rs();
+    start_case("response_rs");
+    resp_rs = 1'b1;
+    resp_t = 5'd5;
+    egress_stall_pct = 20;
+    send(0, int'(PKT_STREAM), 10, model_seq[0], 1);
+    send(0, int'(PKT_STREAM), 10, model_seq[0] + 5, 1);
+    send_log(0, 200);
+    send_log(1, 60);
+    end_case("response_rs");
+    resp_rs = 1'b0;
+    resp_t  = 5'd1;
+  endtask
+
+  // Flight port: TLAST and TKEEP rules and discard to TLAST
+  task automatic port_raw(input int unsigned words[$], input int bad_keep = -1);
+    foreach (words[i]) port_q.push_back({i == bad_keep, i == words.size() - 1, words[i]});
+  endtask
+
+  task automatic case_flight_framing();
+    int unsigned words[$];
+    int unsigned payload[$];
+    int seq;
+    start_case("flight_tlast_tkeep");
+    seq = model_seq[0];
+    for (int i = 0; i < 40; i++) payload.push_back($urandom());
+
+    // TLAST early
+    build_packet(words, int'(PKT_STREAM), 30, seq, 0, 1, 8, FAULT_NONE, payload);
+    words = words[0:10];
+    port_raw(words);
+    exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_FRAMING), seq, 0));
+
+    // TLAST late
+    build_packet(words, int'(PKT_STREAM), 30, seq, 0, 1, 8, FAULT_NONE, payload);
+    words.push_back(32'h1111_2222);
+    port_raw(words);
+    exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_FRAMING), seq, 0));
+
+    // TKEEP not all ones on one body word
+    build_packet(words, int'(PKT_STREAM), 30, seq, 0, 1, 8, FAULT_NONE, payload);
+    port_raw(words, 7);
+    exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_FRAMING), seq, 0));
+
+    // RS off is dropped and discarded to TLAST
+    allow_rs_off = 1;
+    send(0, int'(PKT_STREAM), 12, seq, 1, 0);
+    allow_rs_off = 0;
+
+    // A bad header discards to TLAST and is reported with the next packet
+    words.delete();
+    for (int i = 0; i < 3; i++) words.push_back(32'h0BAD_0000 + i);
+    port_raw(words);
+    exp_resp[0].push_back(make_error(0, 0, 0, int'(CAUSE_HEADER), seq, 3));
+    send(0, int'(PKT_STREAM), 30, seq, 1, 1, 8);
+    end_case("flight_tlast_tkeep");
+  endtask
+
+  // A new network owner ends a pattern the old owner left partly sent
+  task automatic case_owner_change();
+    int pulses;
+    start_case("owner_change_aborts_pattern");
+    pulses = abort_pattern_pulses;
+    net_partial = 1'b1;
+    send(0, int'(PKT_STREAM), 30, model_seq[0], 1);
+    repeat (200) @(posedge clk);
+    net_owner = SRC_MAILBOX;
+    repeat (20) @(posedge clk);
+    if (abort_pattern_pulses - pulses != 1)
+      fail("no single abort when the owner changed mid-pattern");
+    send(1, int'(PKT_STREAM), 12, model_seq[1], 1);
+    repeat (200) @(posedge clk);
+    net_partial = 1'b0;
+    net_owner   = SRC_PORT;
+    repeat (20) @(posedge clk);
+    if (abort_pattern_pulses - pulses != 1) fail("abort without a partly sent pattern");
+    send(0, int'(PKT_CONFIG), 2, model_seq[0], 1);
+    end_case("owner_change_aborts_pattern");
+  endtask
+
+  // Push raw words as one mailbox packet
+  task automatic mailbox_raw(input int unsigned words[$]);
+    foreach (words[i]) begin
+      mbx_q.push_back(words[i]);
+      mbx_last_q.push_back(i == words.size() - 1);
+    end
+  endtask
+
+  task automatic case_mailbox_framing();
+    int unsigned words[$];
+    int unsigned payload[$];
+    int seq;
+    start_case("mailbox_framing");
+    seq = model_seq[1];
+    for (int i = 0; i < 10; i++) payload.push_back($urandom());
+
+    // Marker early: header says 10 words, only 6 arrive
+    build_packet(words, int'(PKT_REPAIR), 9, seq, 0, FLIGHT, 8, FAULT_NONE, payload);
+    words = words[0:7];
+    mailbox_raw(words);
+    exp_resp[1].push_back(make_error(1, int'(PKT_REPAIR), seq, int'(CAUSE_FRAMING), seq, 0));
+
+    // Marker late: three extra words after the CRC
+    build_packet(words, int'(PKT_REPAIR), 9, seq, 0, FLIGHT, 8, FAULT_NONE, payload);
+    words.push_back(1);
+    words.push_back(2);
+    words.push_back(3);
+    mailbox_raw(words);
+    exp_resp[1].push_back(make_error(1, int'(PKT_REPAIR), seq, int'(CAUSE_FRAMING), seq, 0));
+
+    // Marker on the second header word
+    build_packet(words, int'(PKT_REPAIR), 3, seq, 0, 1, 4, FAULT_NONE, payload);
+    words = words[0:1];
+    mailbox_raw(words);
+    exp_resp[1].push_back(make_error(1, int'(PKT_REPAIR), seq, int'(CAUSE_FRAMING), seq, 0));
+
+    // A bad header discards the whole packet and is reported with the next one
+    words.delete();
+    for (int i = 0; i < 5; i++) words.push_back(32'h0BAD_0000 + i);
+    mailbox_raw(words);
+    words.delete();
+    words.push_back(32'h0BAD_1111);
+    mailbox_raw(words);
+    exp_resp[1].push_back(make_error(1, 0, 0, int'(CAUSE_HEADER), seq, 6));
+    send(1, int'(PKT_REPAIR), 9, seq, 1);
+    send(1, int'(PKT_CONTROL), 0, model_seq[1], 1);
+    end_case("mailbox_framing");
+  endtask
+
+  // Short packets of mixed t keep the decoder, the verdict queue and the
+  // body queue at their limits
+  task automatic case_rs_small_mix();
+    start_case("rs_small_packets_mixed_t");
+    sink_stall_pct = 5;
+    port_gap_pct   = 10;
+    for (int i = 0; i < 150; i++) begin
+      int length;
+      bit rs;
+      length = ($urandom_range(9) == 0) ? $urandom_range(60, 130) : $urandom_range(0, 6);
+      rs = $urandom_range(3) != 0;
+      send(0, int'(PKT_STREAM), length, model_seq[0], $urandom_range(1), rs, $urandom_range(1, 16),
+           ($urandom_range(19) == 0 && rs) ? FAULT_RS_FIX : FAULT_NONE);
+      if (i % 5 == 0)
+        send(1, int'(PKT_MBIST), $urandom_range(0, 4), model_seq[1], 0, 1, $urandom_range(1, 16));
+    end
+    end_case("rs_small_packets_mixed_t");
+  endtask
+
+  // Line rate with 4 KiB packets
+  task automatic measure_stream(input string name, input bit rs, input int t, input int target);
+    int start_words;
+    int start_beats;
+    int efficiency;
+    start_case(name);
+    repeat (50) @(posedge clk);
+    start_beats = net_beats_taken;
+    first_port_cycle = -1;
+    for (int i = 0; i < 8; i++) send(0, int'(PKT_STREAM), 1024, model_seq[0], 0, rs, t);
+    end_case(name);
+    // Payload reaching the network per port cycle; a slow path shows up as
+    // port stalls that stretch the window
+    efficiency = (net_beats_taken - start_beats) * 1000 / (last_port_cycle - first_port_cycle + 1);
+    $display(
+        "Stream efficiency %s: %0d.%0d%% of port cycles (target %0d%%), %0d beats in %0d cycles",
+        name, efficiency / 10, efficiency % 10, target, net_beats_taken - start_beats,
+        last_port_cycle - first_port_cycle + 1);
+    if (efficiency < target * 10) $display("FAIL %s%s_target", prefix, name);
+    else $display("PASS %s%s_target", prefix, name);
+  endtask
+
+
+  function automatic bit selected(input string name);
+    return only == "" || only == name;
+  endfunction
+
+  initial begin
+    int seed;
+    void'($value$plusargs("case=%s", only));
+    void'($value$plusargs("prefix=%s", prefix));
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("Packet path testbench, seed %0d", seed);
+    set_defaults();
+    resp_rs = 1'b0;
+    resp_t = 5'd1;
+    sticky_fail = '0;
+    status_word = '0;
+    tp_in_data = '0;
+    mbx_data = '0;
+    mbx_last = 1'b0;
+    rst_n_in = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.5 rst_n_in = 1'b1;
+    repeat (5) @(posedge clk);
+
+    if (selected("reset_first_cycle") && !FLIGHT) case_reset_first_cycle();
+    if (selected("back_to_back")) begin
+      set_defaults();
+      case_back_to_back();
+    end
+    if (selected("flight_framing") && FLIGHT) begin
+      set_defaults();
+      case_flight_framing();
+    end
+    if (selected("hunt") && !FLIGHT) begin
+      set_defaults();
+      case_hunt();
+    end
+    if (selected("seq")) begin
+      set_defaults();
+      case_seq_resend();
+    end
+    if (selected("crc")) begin
+      set_defaults();
+      case_crc_fail();
+    end
+    if (selected("lengths")) begin
+      set_defaults();
+      case_lengths();
+    end
+    if (selected("type")) begin
+      set_defaults();
+      case_type();
+    end
+    if (selected("buffer_full")) begin
+      set_defaults();
+      case_buffer_full();
+    end
+    if (selected("refusal")) begin
+      set_defaults();
+      case_refusal();
+    end
+    if (selected("control")) begin
+      set_defaults();
+      case_control_drained();
+    end
+    if (selected("abort")) begin
+      set_defaults();
+      case_abort();
+    end
+    if (selected("mailbox")) begin
+      set_defaults();
+      case_mailbox_limits();
+    end
+    if (selected("rs")) begin
+      set_defaults();
+      case_rs();
+    end
+    if (selected("owner_change")) begin
+      set_defaults();
+      case_owner_change();
+    end
+    if (selected("mailbox_framing")) begin
+      set_defaults();
+      case_mailbox_framing();
+    end
+    if (selected("rs_small")) begin
+      set_defaults();
+      case_rs_small_mix();
+    end
+    if (selected("resp_rs")) begin
+      set_defaults();
+      case_resp_rs();
+    end
+    if (selected("stream")) begin
+      set_defaults();
+      if (!FLIGHT) measure_stream("stream_crc_only", 0, 1, 95);
+      measure_stream("stream_rs_t16", 1, 16, 84);
+    end
+    if (selected("reset_mid_traffic")) begin
+      set_defaults();
+      case_reset_mid_traffic();
+    end
+
+    $display("Packet path testbench done: %0d errors", errors);
+    if (errors != 0) $fatal(1, "packet path testbench failed");
+    $finish;
+  end
+
+  // Watchdog for the whole run
+  initial begin
+    #(2 * 20_000_000);
+    $display("FAIL %swatchdog", prefix);
+    $fatal(1, "packet path testbench hung");
+  end
+
+endmodule

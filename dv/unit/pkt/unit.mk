@@ -1,0 +1,29 @@
+UNIT_TESTS += test-pkt
+
+PKT_BUILD := build/test-pkt
+PKT_SOURCES := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv \
+  rtl/common/cpn_ram_1r1w.sv rtl/common/cpn_rst_sync.sv \
+  $(filter-out rtl/rs/cpn_rs_pkg.sv,$(wildcard rtl/rs/cpn_rs_*.sv)) \
+  rtl/framer/cpn_crc32.sv rtl/framer/cpn_hdr_check.sv \
+  rtl/framer/cpn_verdict.sv rtl/framer/cpn_framer.sv rtl/framer/cpn_pkt_buf.sv \
+  rtl/framer/cpn_dispatch.sv rtl/resp/cpn_ctl_resp.sv rtl/resp/cpn_resp_arb.sv \
+  rtl/resp/cpn_resp_framer.sv rtl/port/cpn_port_ground.sv dv/unit/pkt/tb_pkt.sv
+PKT_CSOURCES := $(CURDIR)/dv/unit/pkt/pkt_dpi.cpp
+PKT_SEED ?= 1
+
+.PHONY: test-pkt
+test-pkt:
+	@mkdir -p $(PKT_BUILD) build/logs
+	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD) -j 2 -CFLAGS -O1 -LDFLAGS -lz \
+	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate.log 2>&1 || \
+	  (cat $(PKT_BUILD)/verilate.log; exit 1)
+	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight -j 2 -CFLAGS -O1 -LDFLAGS -lz +define+FLIGHT \
+	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate-flight.log 2>&1 || \
+	  (cat $(PKT_BUILD)/verilate-flight.log; exit 1)
+	set -o pipefail; ( echo "Ground build"; \
+	  timeout 900 $(PKT_BUILD)/Vtb_pkt +seed=$(PKT_SEED) $(PKT_ARGS) && \
+	  echo "Flight build" && \
+	  timeout 900 $(PKT_BUILD)/flight/Vtb_pkt +seed=$(PKT_SEED) +prefix=flight_ $(PKT_ARGS) ) \
+	  | tee build/logs/test-pkt.log

@@ -1,0 +1,264 @@
+// Dispatcher of committed packets
+
+module cpn_dispatch
+  import cpn_pkg::*;
+#(
+    parameter cpn_cfg_t CFG = CPN_CFG_DEFAULT
+) (
+    input  logic                          clk,
+    // Assertions read the reset in disable iff, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Committed packets
+    input  logic                          in_valid,
+    output logic                          in_ready,
+    input  cpn_pkt_beat_t                 in_beat,
+    // Scan network
+    output logic                          net_valid,
+    input  logic                          net_ready,
+    output cpn_pkt_beat_t                 net_beat,
+    // Repair writer
+    output logic                          repair_valid,
+    input  logic                          repair_ready,
+    output cpn_pkt_beat_t                 repair_beat,
+    // MBIST
+    output logic                          mbist_valid,
+    input  logic                          mbist_ready,
+    output cpn_pkt_beat_t                 mbist_beat,
+    // Network state and ownership
+    input  cpn_src_e                      net_owner,
+    output logic                          abort_pattern,
+    input  logic                          net_partial,
+    input  logic                          net_any_active,
+    input  logic                          net_drained,
+    input  logic          [MAX_NODES-1:0] sticky_fail,
+    output logic                          sticky_clear,
+    // Values for STATUS and ERROR
+    input  logic          [   WORD_W-1:0] status_word,
+    input  logic          [    SEQ_W-1:0] expected_port,
+    input  logic          [    SEQ_W-1:0] expected_mailbox,
+    // Requests to the response builder
+    output logic                          req_valid,
+    input  logic                          req_ready,
+    output cpn_ctl_req_t                  req,
+    output logic                          refused
+);
+
+  localparam int unsigned SETTLE = 2;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
+  typedef enum logic [2:0] {
+    ROUTE_NET,
+    ROUTE_REPAIR,
+    ROUTE_MBIST,
+    ROUTE_CONTROL,
+    ROUTE_REFUSE
+  } route_e;
+
+  logic                        in_packet;
+  logic                        decided;
+  route_e                      route_held;
+  route_e                      route;
+  logic                        control_done;
+  logic         [SETTLE_W-1:0] net_quiet;
+
+  // Request slot toward the response builder
+  logic                        slot_free;
+  logic                        event_push;
+  cpn_ctl_req_t                event_req;
+  logic                        status_push;
+
+  logic                        take;
+  logic                        take_eop;
+  logic                        needs_event;
+  logic                        owner_ok;
+  logic                        owner_switch;
+  logic                        head_valid;
+  cpn_src_e                    owner_applied;
+  logic                        control_status;
+  logic                        control_clear;
+  logic                        control_ready;
+
+  // Route the head packet when its first beat shows up, and keep that route
+  // while the packet waits, so a later change of owner or network state
+  // cannot withdraw a beat already offered
+  assign owner_ok = in_beat.desc.src == owner_applied;
+
+  // Apply a new network owner between packets, in a cycle that offers no
+  // beat, and end a pattern the old owner left partly sent
+  assign owner_switch = net_owner != owner_applied && !in_packet && !decided;
+  assign head_valid = in_valid && !owner_switch;
+  assign abort_pattern = owner_switch && net_partial;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owner_applied <= SRC_PORT;
+    else if (owner_switch) owner_applied <= net_owner;
+  end
+
+  always_comb begin
+    if (in_packet || decided) begin
+      route = route_held;
+    end else begin
+      case (in_beat.desc.ptype)
+        PKT_STREAM: route = (!owner_ok || !net_any_active) ? ROUTE_REFUSE : ROUTE_NET;
+        PKT_CONFIG: route = (!owner_ok || net_partial) ? ROUTE_REFUSE : ROUTE_NET;
+        PKT_REPAIR: route = ROUTE_REPAIR;
+        PKT_MBIST: route = ROUTE_MBIST;
+        PKT_CONTROL: route = ROUTE_CONTROL;
+        default: route = ROUTE_REFUSE;
+      endcase
+    end
+  end
+
+  assign slot_free = !req_valid || req_ready;
+
+  // CONTROL runs once the network has settled and drained
+  assign control_status = !in_beat.empty && in_beat.data[0];
+  assign control_clear = !in_beat.empty && in_beat.data[1];
+  assign control_ready = net_drained && net_quiet == SETTLE_W'(SETTLE);
+
+  // Decide which beats move and whether the last one sends an event
+  always_comb begin
+    needs_event = 1'b0;
+    if (in_beat.eop) begin
+      case (route)
+        ROUTE_NET: needs_event = in_beat.desc.ack_req;
+        ROUTE_CONTROL: needs_event = in_beat.desc.ack_req;
+        ROUTE_REFUSE: needs_event = 1'b1;
+        default: needs_event = 1'b0;
+      endcase
+    end
+  end
+
+  assign net_beat = in_beat;
+  assign repair_beat = in_beat;
+  assign mbist_beat = in_beat;
+  assign net_valid = head_valid && route == ROUTE_NET && (!needs_event || slot_free);
+  assign repair_valid = head_valid && route == ROUTE_REPAIR;
+  assign mbist_valid = head_valid && route == ROUTE_MBIST;
+
+  // A CONTROL beat is taken after its STATUS request has gone
+  assign status_push = head_valid && route == ROUTE_CONTROL && in_beat.sop && !control_done &&
+      control_ready && control_status && slot_free;
+
+  always_comb begin
+    if (owner_switch) in_ready = 1'b0;
+    else
+      case (route)
+        ROUTE_NET: in_ready = net_ready && (!needs_event || slot_free);
+        ROUTE_REPAIR: in_ready = repair_ready;
+        ROUTE_MBIST: in_ready = mbist_ready;
+        ROUTE_CONTROL: begin
+          if (in_beat.sop && !control_done) in_ready = 1'b0;
+          else in_ready = !needs_event || slot_free;
+        end
+        default: in_ready = !needs_event || slot_free;
+      endcase
+  end
+
+  assign take = head_valid && in_ready;
+  assign take_eop = take && in_beat.eop;
+  assign event_push = take_eop && needs_event;
+  assign refused = take_eop && route == ROUTE_REFUSE;
+
+  // Clear the sticky fails together with the status snapshot
+  assign sticky_clear = head_valid && route == ROUTE_CONTROL && in_beat.sop && !control_done &&
+      control_ready && control_clear && (!control_status || slot_free);
+
+  always_comb begin
+    event_req = '0;
+    event_req.evt.desc = in_beat.desc;
+    if (route == ROUTE_REFUSE) begin
+      event_req.evt.error = 1'b1;
+      event_req.evt.cause = CAUSE_REFUSED;
+      event_req.evt.count_written = (in_beat.desc.src == SRC_MAILBOX) ? expected_mailbox :
+          expected_port;
+    end
+  end
+
+  // Packet state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+      decided <= 1'b0;
+      route_held <= ROUTE_NET;
+      control_done <= 1'b0;
+    end else begin
+      if (take) begin
+        in_packet <= !in_beat.eop;
+        decided <= 1'b0;
+        route_held <= route;
+      end else if (head_valid && !in_packet) begin
+        decided <= 1'b1;
+        route_held <= route;
+      end
+      if (take_eop) control_done <= 1'b0;
+      else if (status_push || sticky_clear) control_done <= 1'b1;
+      else if (head_valid && route == ROUTE_CONTROL && in_beat.sop && control_ready &&
+               !control_status && !control_clear)
+        control_done <= 1'b1;
+    end
+  end
+
+  // Let the network state settle after the last beat it took
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) net_quiet <= '0;
+    else if (net_valid && net_ready) net_quiet <= '0;
+    else if (net_quiet != SETTLE_W'(SETTLE)) net_quiet <= net_quiet + SETTLE_W'(1);
+  end
+
+  // Hold one request for the response builder
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      req <= '0;
+    end else begin
+      if (status_push) begin
+        req_valid <= 1'b1;
+        req <= '{
+            status: 1'b1,
+            evt: '{
+                desc: in_beat.desc,
+                error: 1'b0,
+                cause: CAUSE_NONE,
+                count_written: '0,
+                count_skipped: '0
+            },
+            sticky: sticky_fail,
+            status_word: status_word,
+            seq_word: {expected_mailbox, expected_port}
+        };
+      end else if (event_push) begin
+        req_valid <= 1'b1;
+        req <= event_req;
+      end else if (req_ready) begin
+        req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDPARAM
+  localparam cpn_cfg_t UNUSED_CFG = CFG;
+  // verilator lint_on UNUSEDPARAM
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_pattern |-> !net_valid)
+  else $error("cpn_dispatch: pattern abort together with a network beat");
+  assert property (@(posedge clk) disable iff (!rst_n) !(status_push && event_push))
+  else $error("cpn_dispatch: two requests in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) (status_push || event_push) |-> slot_free)
+  else $error("cpn_dispatch: request slot overwritten");
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid)
+  else $error("cpn_dispatch: request valid dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) net_valid && !net_ready |=> net_valid)
+  else $error("cpn_dispatch: network valid dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) repair_valid && !repair_ready |=> repair_valid)
+  else $error("cpn_dispatch: repair valid dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) mbist_valid && !mbist_ready |=> mbist_valid)
+  else $error("cpn_dispatch: MBIST valid dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid)
+  else $error("cpn_dispatch: input valid dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_beat.sop |-> !in_packet)
+  else $error("cpn_dispatch: packet start inside a packet");
+
+endmodule

@@ -1,0 +1,116 @@
+// Ingress header checks
+
+module cpn_hdr_check
+  import cpn_pkg::*;
+#(
+    parameter cpn_cfg_t CFG = CPN_CFG_DEFAULT
+) (
+    input  logic       [63:0] header,
+    input  cpn_src_e          src,
+    output logic              header_ok,
+    output cpn_cause_e        early_cause,
+    output logic       [ 4:0] rs_t,
+    output logic       [ 5:0] data_words,
+    output logic       [ 3:0] parity_words
+);
+
+  localparam int unsigned T_MAX = 16;
+  localparam int unsigned MAILBOX_LIMIT_RS_OFF = MAILBOX_WORDS - 3;
+
+  cpn_hdr_t             hdr;
+  logic     [      5:0] data_words_table   [T_MAX];
+  logic     [      3:0] parity_words_table [T_MAX];
+  logic     [LEN_W-1:0] mailbox_limit_table[T_MAX];
+  logic     [LEN_W-1:0] mailbox_limit;
+  logic                 length_bad;
+  logic                 type_bad;
+  logic                 rs_off_bad;
+
+  // Longest payload whose packet fits the mailbox in port words
+  function automatic int unsigned mailbox_max_length(input int unsigned t);
+    int unsigned data_per_word;
+    int unsigned parity;
+    int unsigned best;
+    data_per_word = cpn_rs_data_words(t);
+    parity = cpn_rs_parity_words(t);
+    best = 0;
+    for (int unsigned length = 0; length <= MAILBOX_WORDS; length++) begin
+      int unsigned body;
+      int unsigned codewords;
+      body = length + 1;
+      codewords = (body + data_per_word - 1) / data_per_word;
+      if (2 + body + codewords * parity <= MAILBOX_WORDS) best = length;
+    end
+    return best;
+  endfunction
+
+  // Residue modulo three without a divider
+  function automatic logic [1:0] mod3(input logic [LEN_W-1:0] value);
+    logic [1:0] residue;
+    residue = 2'd0;
+    for (int bit_index = LEN_W - 1; bit_index >= 0; bit_index--) begin
+      case ({
+        residue, value[bit_index]
+      })
+        3'b000:  residue = 2'd0;
+        3'b001:  residue = 2'd1;
+        3'b010:  residue = 2'd2;
+        3'b011:  residue = 2'd0;
+        3'b100:  residue = 2'd1;
+        3'b101:  residue = 2'd2;
+        default: residue = 2'd0;
+      endcase
+    end
+    return residue;
+  endfunction
+
+  // Build the per-t constant tables
+  for (genvar index = 0; index < T_MAX; index++) begin : g_table
+    assign data_words_table[index] = 6'(cpn_rs_data_words(index + 1));
+    assign parity_words_table[index] = 4'(cpn_rs_parity_words(index + 1));
+    assign mailbox_limit_table[index] = LEN_W'(mailbox_max_length(index + 1));
+  end
+
+  assign hdr = cpn_hdr_t'(header);
+  assign header_ok = cpn_hdr_ok(hdr);
+
+  // Pick the codeword shape of this packet
+  assign rs_t = {1'b0, hdr.t_minus1} + 5'd1;
+  assign data_words = data_words_table[hdr.t_minus1];
+  assign parity_words = parity_words_table[hdr.t_minus1];
+
+  // Check the length against the source's limit
+  always_comb begin
+    if (src == SRC_MAILBOX) begin
+      mailbox_limit = hdr.rs ? mailbox_limit_table[hdr.t_minus1] : LEN_W'(MAILBOX_LIMIT_RS_OFF);
+      length_bad = hdr.length > mailbox_limit;
+    end else begin
+      mailbox_limit = '0;
+      length_bad = hdr.length > LEN_W'(MAX_PAYLOAD_WORDS);
+    end
+    if (hdr.ptype == PKT_REPAIR && mod3(hdr.length) != 2'd0) length_bad = 1'b1;
+  end
+
+  assign type_bad   = !cpn_type_is_ingress(hdr.ptype);
+  assign rs_off_bad = (CFG.build == BUILD_FLIGHT) && !hdr.rs;
+
+  // Keep the first cause in priority order
+  always_comb begin
+    if (length_bad) early_cause = CAUSE_LENGTH;
+    else if (type_bad) early_cause = CAUSE_TYPE;
+    else if (rs_off_bad) early_cause = CAUSE_RS_OFF;
+    else early_cause = CAUSE_NONE;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ok;
+  assign unused_ok = ^{mailbox_limit, hdr.seq, hdr.ack_req};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Combinational unit: check the outputs stay in range
+  always_comb begin
+    assert (data_words >= 6'd55);
+    assert (parity_words >= 4'd1 && parity_words <= 4'd8);
+  end
+
+endmodule
