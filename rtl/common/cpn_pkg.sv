@@ -6,6 +6,8 @@ package cpn_pkg;
   // Limits
   // ---------------------------------------------------------------------------
 
+  // Not every build uses every limit
+  /* verilator lint_off UNUSEDPARAM */
   localparam int MAX_NODES = 64;
   localparam int MAX_CHANNELS = 32;
   localparam int MAX_MACROS = 512;
@@ -27,6 +29,7 @@ package cpn_pkg;
   localparam int IO_INDEX_W = 8;
   localparam int MAX_CAPTURE = 16;
   localparam int MAX_CHAIN = 65536;
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam int WORD_W = 32;
   localparam int SEQ_W = 16;
@@ -127,6 +130,8 @@ package cpn_pkg;
   // Configuration helpers
   // ---------------------------------------------------------------------------
 
+  // Each helper reads only its own fields of the configuration
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned cpn_num_engines(input cpn_cfg_t cfg);
     return (cfg.num_macros + MACROS_PER_ENGINE - 1) / MACROS_PER_ENGINE;
   endfunction
@@ -143,6 +148,7 @@ package cpn_pkg;
   function automatic int unsigned cpn_raw_width(input cpn_geom_t geom);
     return geom.width + geom.spare_cols;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Packets
@@ -464,21 +470,6 @@ package cpn_pkg;
     logic [WORD_W-1:0]    seq_word;
   } cpn_ctl_req_t;
 
-  // Link status for the registers; counters saturate
-  typedef struct packed {
-    logic [SEQ_W-1:0] expected_port;
-    logic [SEQ_W-1:0] expected_mailbox;
-    logic [15:0]      err_header;
-    logic [15:0]      err_length;
-    logic [15:0]      err_type;
-    logic [15:0]      err_seq;
-    logic [15:0]      err_crc;
-    logic [15:0]      err_rs;
-    logic [15:0]      err_framing;
-    logic [15:0]      err_refused;
-    logic [15:0]      err_aborted;
-  } cpn_link_status_t;
-
   // One ingress packet from the framer's header stage to its verdict stage.
   // A packet dropped at its header carries early_cause and has no body in
   // the decoder; hunt asks for an ERROR HEADER ahead of the packet.
@@ -541,7 +532,13 @@ package cpn_pkg;
 
   localparam int NET_PAYLOAD_W = $bits(cpn_net_config_t);
 
-  // Marker payload is the pattern number
+  // Marker payload: a capture marker carries the pattern number, an abort
+  // marker drops the partly sent pattern and opens no capture window
+  typedef struct packed {
+    logic                 pattern_abort;
+    logic [PATTERN_W-1:0] pattern;
+  } cpn_net_marker_t;
+
   typedef struct packed {
     cpn_net_kind_e            kind;
     logic [NET_PAYLOAD_W-1:0] payload;

@@ -9,7 +9,11 @@ module cpn_rst_sync #(
 );
 
   // Assert at once, release after STAGES edges of clk
+  // The last stage drives asynchronous resets and the disable condition of
+  // assertions, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stages;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) stages <= '0;

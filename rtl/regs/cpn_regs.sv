@@ -204,10 +204,11 @@ module cpn_regs
   // Error counters
   // ---------------------------------------------------------------------------
 
-  logic [COUNT_W-1:0] err_count[LAST_CAUSE+1];
+  // Sized to every value of the 4-bit cause so the read index stays inside
+  logic [COUNT_W-1:0] err_count[16];
 
-  for (genvar c = 0; c <= LAST_CAUSE; c++) begin : g_err
-    if (c < FIRST_CAUSE) begin : g_none
+  for (genvar c = 0; c < 16; c++) begin : g_err
+    if (c < FIRST_CAUSE || c > LAST_CAUSE) begin : g_none
       assign err_count[c] = '0;
     end else begin : g_count
       logic clear;
