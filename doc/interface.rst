@@ -22,19 +22,39 @@ Configuration
 Every size comes from one configuration struct, ``cpn_cfg_t`` in ``cpn_pkg``,
 passed to either top as the parameter ``CFG``.
 
-============== ======================================= =====================
-Field          Meaning                                 Range
-============== ======================================= =====================
-``build``      ``BUILD_GROUND`` or ``BUILD_FLIGHT``
-``num_nodes``  Cores on the scan network, one node each 1 to 64
-``bus_width``  Scan network bus width B in bits       8, 16 or 32
-``channels``   Scan channels per core                  1 to 32
-``log_depth``  Failure-log entries per host and pattern 1 to 16
-``num_macros`` SRAM macros                             1 to 512
-``geom``       Table of four macro geometries          see below
-``macro_type`` Geometry index of each macro            0 to 3
-``idcode``     TAP IDCODE value                        bit 0 set
-============== ======================================= =====================
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - Range
+   * - ``build``
+     - ``BUILD_GROUND`` or ``BUILD_FLIGHT``
+     -
+   * - ``num_nodes``
+     - Cores on the scan network, one node each
+     - 1 to 64
+   * - ``bus_width``
+     - Scan network bus width B in bits
+     - 8, 16 or 32
+   * - ``channels``
+     - Scan channels per core
+     - 1 to 32
+   * - ``log_depth``
+     - Failure-log entries per host and pattern
+     - 1 to 16
+   * - ``num_macros``
+     - SRAM macros
+     - 1 to 512
+   * - ``geom``
+     - Table of four macro geometries
+     - see below
+   * - ``macro_type``
+     - Geometry index of each macro
+     - 0 to 3
+   * - ``idcode``
+     - TAP IDCODE value
+     - bit 0 set
 
 A macro geometry (``cpn_geom_t``) has a depth of 64 to 16,384 words (a power
 of two), a width of 8 to 144 bits, a column mux of 4, 8 or 16, 1 to 4 spare
@@ -51,9 +71,11 @@ asynchronous to ``clk``. APB4 and AXI4-Stream are in the ``clk`` domain.
 
 ``rst_n`` is asserted asynchronously and released synchronously to ``clk``
 inside the block. It resets every ``clk`` register, the repair registers and
-the node configurations included. While ``rst_n`` is low and for two cycles
-after its release, the ingress port's ready is low, the egress port's valid is
-low, and every interrupt and ``repair_ready`` are low. After reset, every
+the node configurations included. While ``rst_n`` is low, and until the third
+rising edge of ``clk`` after its release, the ingress port's ready is low, the
+egress port's valid is low, and every interrupt and ``repair_ready`` are low.
+The first ingress word can be taken at the fourth rising edge after the
+release. After reset, every
 repair word is zero, every node is inactive, and every sequence number is zero.
 
 ``trst_n`` resets the TAP controller, its instruction and the TCK side of the
@@ -69,9 +91,9 @@ Ports
 ``cpn_top_ground``
 ~~~~~~~~~~~~~~~~~~
 
-============================ ====== =============== =====================================
+============================ ====== =============== ==================================================
 Port                         Dir    Width           Meaning
-============================ ====== =============== =====================================
+============================ ====== =============== ==================================================
 ``clk``                      in     1               Fabric clock
 ``rst_n``                    in     1               Fabric reset, active low
 ``tp_in_data``               in     32              Test port ingress word
@@ -96,18 +118,18 @@ Port                         Dir    Width           Meaning
 ``scan_capture[k]``          out    1               Capture strobe of core k
 ``scan_ce[k]``               out    channels        Per-channel clock enable of core k
 ``scan_out[k]``              in     channels        Scan-out bits of core k
-``func_req[m]``              in     ``cpn_mem_req_t`` Functional request to macro m
+``func_req[m]``              in     struct          Functional request to macro m (``cpn_mem_req_t``)
 ``func_rdata[m]``            out    144             Functional read data of macro m
 ``bist_active[m]``           out    1               Macro m is under BIST, functional requests ignored
-``raw_req[m]``               out    ``cpn_raw_req_t`` Request to raw macro m
+``raw_req[m]``               out    struct          Request to raw macro m (``cpn_raw_req_t``)
 ``raw_rdata[m]``             in     148             Read data of raw macro m
-``ecc_event[m]``             in     ``cpn_ecc_event_t`` SECDED correctable error of macro m
+``ecc_event[m]``             in     struct          SECDED correctable error of macro m (``cpn_ecc_event_t``)
 ``repair_word[m]``           out    64              Voted repair word of macro m
 ``repair_ready``             out    1               Boot load has ended
 ``irq_unrepairable``         out    1               Interrupt, level
 ``irq_uncorrectable``        out    1               Interrupt, level
 ``irq_scrub_mismatch``       out    1               Interrupt, level
-============================ ====== =============== =====================================
+============================ ====== =============== ==================================================
 
 Bits of a macro port above the macro's own width or address range are driven
 to zero on outputs and ignored on inputs.
@@ -176,7 +198,7 @@ The CRC-8 has the polynomial x^8 + x^2 + x + 1 (0x07), initial value zero, no
 final inversion, and is computed most significant bit first over word 0 bit
 31 down to word 1 bit 8. The header check passes when the sync byte, both
 reserved fields and the CRC-8 are right. ``t_minus1`` is meaningful only with
-``rs`` set and must be zero otherwise.
+``rs`` set. It must be sent as zero otherwise and is ignored on ingress.
 
 ======= ================ ======== ==============================
 Code    Type             Dir      Payload
@@ -225,6 +247,54 @@ D = 63 and a full codeword takes 64 port words. A codeword never spans two
 packets. Up to t symbol errors per codeword are corrected. A codeword with
 more errors is normally detected as uncorrectable, and the packet is dropped.
 
+RS decoder latency and rates
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The decoder (``cpn_rs_dec``, used by the framer and the repair loader) takes
+one word of four symbols per cycle. It computes the 2t syndromes while the
+codeword arrives, solves the key equation in 2t cycles, and then runs the
+Chien search and the Forney correction over the whole codeword at one word
+per cycle, reading the data words back from its delay buffer. Up to three
+codewords are in flight, one in each of these stages, and they leave in the
+order in which they arrived. Only the data words are delivered, and the
+output cannot be stalled.
+
+In the table, W is the length of the codeword in words, ``d + ceil(2t / 4)``.
+
+===================================== ==========================================
+Item                                  Value
+===================================== ==========================================
+Last data word and status out         2t + W + 6 cycles after the cycle in which
+                                      the last parity word is taken, when the
+                                      decoder holds no other codeword (101
+                                      cycles at t = 16, d = 55)
+Full-length codewords, any mix of t   one word per cycle, ``in_ready`` stays high
+Shorter codewords of one t            one codeword every ``max(W, 2t + 2)``
+                                      cycles
+===================================== ==========================================
+
+Data words other than the last leave as soon as they are corrected. The last
+data word of a codeword waits until the parity symbols have been searched, so
+the output valid is low for ``ceil(2t / 4)`` cycles before it. The status of
+a codeword (uncorrectable flag and number of symbols corrected) comes with its
+last data word.
+
+``in_ready`` is low while the reset is asserted and in the first cycle after
+its release. Once the first word of a codeword has been taken, ``in_ready``
+stays high up to its last parity word. It can be low only when the next
+codeword's first word is offered while the syndromes of the codeword before
+still wait for the solver, which is still busy with an earlier codeword. This
+happens only with short codewords sent back to back.
+
+The decoder finds the error locator of degree L and counts its roots at the
+symbol positions of the shortened codeword (n = 4d + 2t symbols). The
+codeword is flagged uncorrectable when L > t or when the number of roots
+differs from L, so a root outside the shortened codeword, or a repeated root,
+flags it too. Errors in the two padding symbols of odd t are ignored and are
+not counted. A correctable codeword reports the number of symbols corrected,
+parity symbols included. An uncorrectable codeword reports zero corrections,
+and its data words carry no guarantee.
+
 Link rules
 ----------
 
@@ -253,7 +323,55 @@ sender resends from the expected number carried in the ERROR (go-back-N), so
 the packets of one source are applied exactly once and in order.
 
 Packets from the two sources are taken at packet boundaries, and their order
-with respect to each other is free.
+with respect to each other is free. When both offer a packet, they are served
+in turn. A port packet that has started holds the framer until its last word,
+so a port sender that stops in the middle of a packet also holds the mailbox
+(see Port abort under Registers, TAP and mailbox).
+
+Header failures
+~~~~~~~~~~~~~~~
+
+The header check is made on each pair of words where a header can start. In
+the ground build, a port pair that fails is not dropped whole. The framer
+discards its first word and checks the next pair, so it hunts word by word
+until a header passes. From the mailbox, and from the port in the flight
+build, the packet with the failing header is discarded up to its last word
+(the last word written to the mailbox before the offer, or the word with
+TLAST). A mailbox packet of a single word is treated the same way.
+
+The words discarded are counted per source, saturating at 0xFFFF. When a
+header of that source passes, ERROR HEADER carrying the count is sent to the
+source ahead of the verdict of the packet it belongs to, and the count
+restarts from zero. ``ERR_HEADER`` counts each run of discarded words once,
+at its first failing check. A hunt ended by ``PORT_CTRL.ABORT`` sends no
+ERROR.
+
+Packets dropped at the header
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet whose header passes but whose length, type or RS flag is wrong
+(causes LENGTH, TYPE and RS_OFF) is dropped without being decoded. Its body
+is skipped: on the ground port by the length in its header, counting the
+parity words of every codeword when ``rs`` is set, and from the mailbox or
+the flight port up to its last word. The ERROR is formed at its verdict, in
+packet order, like that of any other packet.
+
+The mailbox limit of 256 port words counts the header, the payload, the CRC
+word and every parity word. With RS off, the longest mailbox payload is 253
+words. With RS on at t = 16, it is 219 words.
+
+Last-word marker
+~~~~~~~~~~~~~~~~
+
+A packet from the mailbox ends with the last word written to the mailbox
+before the offer, and a packet on the flight port ends with the word that has
+TLAST. Both act as a marker on the packet's last word. When the marker arrives before the last word that
+the header describes, the packet is dropped with the cause FRAMING and the
+next word is taken as the start of a packet. When the last word described by
+the header has no marker, the packet is dropped with the cause FRAMING and
+the words up to the marker are discarded without being counted as hunted
+words. In the flight build, a word with TKEEP not all ones drops its packet
+with the cause FRAMING.
 
 After the verdict
 ~~~~~~~~~~~~~~~~~
@@ -288,6 +406,44 @@ repair bus, an MBIST once its run has started, and a CONTROL once its status
 has been read or its clear carried out. A REPAIR packet with a skipped entry
 is answered with ACK even when ``ack_req`` is clear.
 
+Link protocol model
+~~~~~~~~~~~~~~~~~~~
+
+The sequence, commit and resend rules are checked by a Murphi model that
+``make model`` runs in about two minutes. One source sends three packets with
+a window of two. The wire can corrupt a body (an RS or CRC failure) or a
+header (the framer hunts, and ERROR HEADER is sent at the verdict ahead of the
+packet that resynchronized it). Up to two packets sit between the header check
+and the verdict. The verdict compares the sequence number with the committed
+expected number, and the packet buffer commits or rolls back. The dispatcher
+applies or refuses each committed packet. Responses of the verdict (ERROR)
+and of the dispatcher (ACK, ERROR REFUSED) can overtake each other, and any
+response can be lost. The model checks that every packet is applied or
+refused exactly once and in order, that the host never counts a packet as
+accepted before the framer has accepted it, that the host can explain every
+response it gets, and that no state is a deadlock.
+
+The model fixes these host rules, which a host must follow:
+
+* ACK and ERROR REFUSED acknowledge their packet and every packet before it.
+  They never make the host go back.
+* Every other ERROR acknowledges every packet before its expected number. The
+  host resends from that number if it is the oldest packet not yet
+  acknowledged and the host has sent past it, and otherwise ignores it as
+  stale.
+* A timeout may resend from the oldest packet not yet acknowledged at any
+  time. The copies it creates are dropped with the cause SEQ.
+
+It also relies on two properties of the framer: the verdict stage reads and
+advances the expected number in the same cycle, one packet at a time, and it
+waits rather than drop a packet when its response queue or the buffer is
+full. The model leaves out the mailbox as a second source (each source has its
+own expected number, and the two share only the verdict stage), wrap of the
+16-bit sequence number (a host compares numbers modulo 2^16 and keeps far
+fewer than 2^15 packets unacknowledged), ``ack_req`` clear (covered by lost
+ACKs), packet contents and lengths, decoder and dispatcher timing (every delay
+is an interleaving), and ``PORT_CTRL.ABORT``.
+
 Ingress payloads
 ----------------
 
@@ -318,7 +474,8 @@ Word     Bits    Field            Meaning
 4+3j     31:0    capture_ce_mask  Channels clocked during capture
 ======== ======= ================ =========================================
 
-Unlisted bits are zero. A CONFIG of two words changes only F and P. The new
+Unlisted bits are zero. A CONFIG of two words changes F and P, and with
+``clear_others`` set it also makes every node inactive. The new
 configuration takes effect between the same two patterns at every node.
 
 REPAIR
@@ -340,22 +497,29 @@ CONTROL
 
 Word 0 bit 0 requests a STATUS response. Bit 1 clears every host's sticky
 fail. With both set, the status is taken before the clear. The payload is one
-word.
+word. Words after the first are ignored, and a CONTROL with no payload does
+nothing but send its ACK. When a STATUS and an ACK are both due, the STATUS
+is sent first.
 
 Egress payloads
 ---------------
 
 Responses use the same header, CRC-32 and RS framing as ingress packets. Each
 destination (port, mailbox) has its own response sequence number, zero after
-reset and advanced by every response packet sent there. In the ground build,
+reset and advanced by every response packet started there. A response that
+is discarded while ``PORT_CTRL.ABORT`` is set, or dropped by a full mailbox,
+also uses its number, so you can see the gap. In the ground build,
 response RS and its t come from register ``CTRL``. In the flight build,
 responses are always RS-coded with the t in ``CTRL``.
 
 ACK, ERROR and STATUS go to the source of their packet. FAIL_LOG and
 MBIST_RESULT go to the destination in register ``CTRL``. Responses are merged
-at packet granularity. ACK, STATUS and ERROR REFUSED keep the order in which
-their packets were accepted. An ERROR for a dropped packet is sent at the
-verdict, so it can leave ahead of the ACK of an earlier packet that is still
+at packet granularity. ACK and STATUS of STREAM, CONFIG and CONTROL packets
+and ERROR REFUSED keep the order in which their packets were accepted. The
+ACK of a REPAIR is sent when its writes have been granted and the ACK of an
+MBIST when its run starts, so these keep their own order but can leave after
+the ACK or STATUS of a later packet. An ERROR for a dropped packet is sent at
+the verdict, so it can leave ahead of the ACK of an earlier packet that is still
 waiting. FAIL_LOG packets leave in pattern order, and MBIST_RESULT packets
 leave in the order the runs ended. The order between these classes is free.
 
@@ -379,7 +543,7 @@ ERROR
 Word  Bits    Field
 ===== ======= =================================================
 0     15:0    Sequence number of the packet (zero for HEADER)
-0     31:16   Expected sequence number of its source
+0     31:16   Expected sequence number of its source, see below
 1     3:0     Cause
 1     7:4     Type of the packet (zero for HEADER)
 1     8       Source (0 port, 1 mailbox)
@@ -396,13 +560,20 @@ Code   Cause     Meaning
 0x5    CRC       CRC-32 mismatch
 0x6    RS        Uncorrectable codeword
 0x7    RS_OFF    RS clear in the flight build
-0x8    FRAMING   TLAST or TKEEP wrong (flight)
+0x8    FRAMING   Last-word marker misplaced, or TKEEP wrong (flight)
 0x9    REFUSED   Accepted but refused, see After the verdict
 0xA    ABORTED   Unfinished port packet dropped by ``PORT_CTRL``
 ====== ========= ===============================================
 
 When a packet has more than one fault, the cause is the first in this order:
-HEADER, LENGTH, TYPE, RS_OFF, FRAMING, RS, CRC, SEQ.
+HEADER, LENGTH, TYPE, RS_OFF, ABORTED, FRAMING, RS, CRC, SEQ.
+
+The expected sequence number is the one of the packet's source when the
+ERROR is formed. For a dropped packet this is at its verdict, and the number
+is the one the sender must resend from. For REFUSED it is taken when the
+packet is refused, and it can be ahead of the packet's own number plus one,
+because packets behind it may already have been accepted. For ABORTED it is
+taken when the ERROR is sent, after ``PORT_CTRL.ABORT`` is cleared.
 
 STATUS
 ~~~~~~
@@ -419,7 +590,8 @@ Word  Field
 FAIL_LOG and MBIST_RESULT
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Specified in Scan network and in MBIST and redundancy analysis.
+FAIL_LOG is specified in FAIL_LOG under Scan network. MBIST_RESULT is
+specified in MBIST and redundancy analysis.
 
 Errors
 ------
@@ -427,7 +599,7 @@ Errors
 ================================================== ==========================================
 Case                                               Outcome
 ================================================== ==========================================
-Header check fails                                 Ground: hunt word by word for the next good header. Flight: discard to TLAST. Counted in ``ERR_HEADER``. ERROR HEADER once a header passes
+Header check fails                                 Ground port: hunt word by word for the next good header. Mailbox and flight port: discard to the last word. Counted in ``ERR_HEADER``. ERROR HEADER once a header passes
 Length, type, RS off, framing                      Packet dropped, ERROR
 Uncorrectable codeword or CRC failure              Packet dropped, ERROR, ``irq_uncorrectable``
 Wrong sequence number                              Packet dropped, ERROR SEQ with the expected number
@@ -453,24 +625,1180 @@ packet buffer holds 2,048 payload words. When it is full, ``tp_in_ready``
 Scan network
 ------------
 
-To be completed ahead of the network RTL.
+The scan network is a daisy chain of nodes, one per core, fed by a root at its
+head. The root turns STREAM payload into words of B bits (``bus_width``) and
+sends them down the chain together with the configuration records of CONFIG
+packets and a capture marker after every pattern. Each node registers the bus
+once, so a word reaches node k (counted from 0) k + 1 cycles after it leaves
+the root, whether the node is active or not. There is no flow control inside
+the chain. The scan host of each active node takes its own bits from every
+frame, drives its core's scan ports, and compares scan-out with the expected
+values. A response merger at the tail collects the failure logs of every
+pattern and sends them as FAIL_LOG packets.
+
+Frames and slots
+~~~~~~~~~~~~~~~~
+
+Scan data travels in frames of F bits (``frame_bits``). A frame holds one
+shift for every active host. Active host k owns the slot of bits
+[o_k, o_k + s_k) of every frame, where o_k is its ``slot_offset``. With
+compare off the slot holds w_k scan-in bits (s_k = w_k). With compare on it
+also holds w_k expect bits and w_k mask bits (s_k = 3 w_k). Inside the slot,
+for channel c from 0 to w_k - 1:
+
+================ ===================== ============================================
+Slot bit         Meaning               Used as
+================ ===================== ============================================
+c                scan-in of channel c  ``scan_in[k][c]`` at this shift
+w_k + c          expect of channel c   value expected on ``scan_out[k][c]``
+2 w_k + c        mask of channel c     1 compares channel c, 0 ignores it
+================ ===================== ============================================
+
+Frame bit i of a frame is the pattern's bit ``f * F + i``, where f is the frame
+number within the pattern, and a pattern's bit 0 is bit 0 of a payload word.
+Slots of different hosts may overlap, in which case each host reads the same
+bits. Bits of a frame that lie in no slot are ignored.
+
+Patterns
+~~~~~~~~
+
+A pattern is P frames (``frames_minus1`` + 1), so P x F bits, packed back to
+back from bit 0 of a payload word. The bits after the last frame up to the
+next payload word boundary are padding and are ignored, and the next pattern
+starts with the next payload word. A pattern therefore occupies
+``ceil(P * F / 32)`` payload words, and it may start and end anywhere in
+a STREAM packet and span several packets.
+
+Host k shifts on the last L_k frames of every pattern (``length_minus1`` + 1)
+and ignores the first P - L_k. Its shifts are numbered by the shift index
+j = 0 to L_k - 1, so shift j uses frame ``P - L_k + j``. A chain of L_k bits
+is therefore loaded completely by every pattern, and cores with chains of
+different lengths share one pattern. L_k greater than P is a configuration
+error. The host then shifts on every frame of the pattern, and the shifts
+carry the indices L_k - P to L_k - 1.
+
+Patterns are numbered from 0 after ``rst_n``. A pattern's number is the count
+of capture markers sent before it, modulo 2^16.
+
+Scan ports
+~~~~~~~~~~
+
+A host drives its core's ports from registers. Bits at and above
+``channels`` are always zero.
+
+=================== ==========================================================
+Port                Value
+=================== ==========================================================
+``scan_shift[k]``   High for exactly one cycle per shift
+``scan_in[k]``      Loaded in the shift cycle with scan-in bits 0 to w_k - 1 of
+                    the frame, zero above w_k. Holds its value between shifts
+                    (zero after reset)
+``scan_capture[k]`` High for the C_k cycles of the capture window
+``scan_ce[k]``      Bits 0 to w_k - 1 high in a shift cycle, ``capture_ce_mask``
+                    during the capture window, zero otherwise
+``scan_out[k]``     Sampled at the rising edge that ends every shift cycle
+=================== ==========================================================
+
+A core is expected to shift on the rising edge that ends a cycle in which
+``scan_shift`` is high, and to show during that cycle the bit it shifts out.
+A host shifts at most once per cycle, so shifts of consecutive frames can
+fall in consecutive cycles.
+
+After the last frame of a pattern, the root sends a capture marker. Every
+host that is active under the configuration the pattern ran with opens its
+capture window for C_k cycles (``capture_minus1`` + 1, 1 to 16), with
+``scan_capture`` high and ``scan_ce`` equal to ``capture_ce_mask``. The window
+opens at least one cycle after the host's last shift of the pattern, and a
+host never shifts while its window is open. An inactive host never shifts or
+captures.
+
+If you model the network cycle by cycle, use the following latencies. The
+root sends at most one word per cycle, and it sends a word in every cycle
+while payload is available and nothing holds it (see Pattern flow). When a
+word leaves the root in cycle t, node k holds it in cycle t + k + 1. If the
+word completes host k's slot of a frame in the host's shift range, the shift
+cycle of host k is t + k + 3. If the word is the capture marker, host k's
+window covers cycles t + k + 3 to t + k + 2 + C_k.
+
+Compare and failure log
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With compare on, the value that shift j takes out of the core (``scan_out``
+in the shift cycle) is compared with the expect bits of the frame of shift j.
+Channel c mismatches when its mask bit is 1 and the sampled bit differs from
+its expect bit. Channels at and above w_k are never compared. The masked
+XOR vector of a shift has bit c set for every mismatching channel. A shift
+with at least one mismatching channel is a failing shift. A core with
+compare off produces no failing shifts.
+
+A failing shift sets the host's sticky fail, which stays set until a
+sticky-fail clear (CONTROL bit 1). A failing shift logged in the cycle the
+clear reaches the host keeps the fail set. Each host logs the first ``log_depth``
+failing shifts of every pattern, in shift order, each with its shift index,
+its first failing channel (the lowest set bit of the XOR vector) and the
+XOR vector. Failing shifts past ``log_depth`` are only counted, and the count
+saturates at 65,535. Each host holds the logs of two patterns, and the
+merger reads them once the pattern's last compare is done.
+
+Configuration
+~~~~~~~~~~~~~
+
+The root takes a CONFIG (payload in CONFIG under Ingress payloads) only
+between patterns, because a CONFIG that arrives while a pattern is partly sent
+is refused. It sends one record per node record down the chain, followed by
+an end-of-configuration marker. Every node keeps the last record of the
+CONFIG that names it and switches to it when the end marker passes it. Nodes
+that are not named switch to inactive at the same point if
+``clear_others`` is set, and otherwise keep their configuration. The new F
+and P take effect with the next pattern. The new configuration therefore
+applies from the first frame of the next pattern at every node, and a
+pattern always runs under one configuration.
+
+The following rules also apply:
+
+* A record whose node index is at or above ``num_nodes`` is ignored.
+* When a CONFIG names a node twice, the later record wins.
+* ``clear_others`` applies also to a CONFIG without records, so a two-word
+  CONFIG with ``clear_others`` set leaves every node inactive.
+* Words of an incomplete trailing record are ignored. A CONFIG shorter than
+  two words changes nothing.
+* F below B is taken as B.
+
+After ``rst_n``, every node is inactive, P is 1, F is B, the next pattern
+number is 0, and every log and sticky fail is clear.
+
+The following configurations are errors. They cannot corrupt another host or
+hang the network, and the outcome for the host concerned is as stated.
+
+============================ ==================================================
+Error                        Outcome at host k
+============================ ==================================================
+o_k + s_k greater than F     Never shifts or compares, still captures
+L_k greater than P           Shifts on every frame, indices L_k - P to L_k - 1
+w_k greater than channels    Channels at and above ``channels`` are neither
+                             driven nor compared
+============================ ==================================================
+
+Pattern flow
+~~~~~~~~~~~~
+
+After the last word of a pattern, the root drops the padding, sends the
+capture marker and then sends nothing, configuration records included, for
+G = max C_k + K cycles, where the maximum is over the hosts active under the
+configuration the pattern ran with and K = 4 (``CAPTURE_MARGIN``). The next
+word leaves the root no earlier than G + 1 cycles after the marker, so every
+capture window has closed before any host sees a word of the next pattern or
+configuration.
+
+The root starts pattern n only when the merger has finished reading the logs
+of pattern n - 2, because each host holds two patterns' logs. When the
+egress port or the mailbox applies backpressure, the merger stops, pattern
+n + 2 waits at the root, and the root stops taking STREAM and CONFIG words.
+Nothing is dropped.
+
+The root queues up to four payload words or records ahead of the chain and
+stops taking words when the queue is full. It also takes nothing for at least
+three cycles after the last word of a CONFIG, while it works out the new
+pattern size and gap. At full rate the chain carries one bus word per cycle,
+so the root takes one payload word per cycle at B = 32, one every two cycles
+at B = 16 and one every four cycles at B = 8. Each pattern adds one cycle for
+its marker and G cycles of gap.
+
+Network status
+~~~~~~~~~~~~~~
+
+The dispatcher uses three status signals of the network to decide when a
+packet is refused or must wait (see After the verdict). They are registered.
+``net_partial`` and ``net_any_active`` change only at the edge where the root
+takes a payload word, and ``net_drained`` falls at that edge. An abort also
+clears ``net_partial`` and lowers ``net_drained`` at the edge where the root
+takes it (see Pattern abort).
+
+=================== ==========================================================
+Signal              High when
+=================== ==========================================================
+``net_partial``     The root has taken some but not all payload words of a
+                    pattern (``ceil(P * F / 32)`` words per pattern)
+``net_any_active``  Some node is active under the latest CONFIG the root
+                    has taken, counted from the edge of the CONFIG's last word
+``net_drained``     The root holds no word, its last word has passed the last
+                    node, and every host has logged its compares
+=================== ==========================================================
+
+``net_drained`` rises no earlier than the (N + 9)th rising edge of ``clk``
+after the edge at which the root takes its last payload word or an abort,
+where N is ``num_nodes``. This holds also when the stream stops in the middle
+of a pattern.
+
+FAIL_LOG
+~~~~~~~~
+
+A pattern in which some host has a failing shift produces one or more
+FAIL_LOG packets. A pattern without a failing shift produces none. FAIL_LOG
+packets go to the destination in register ``CTRL`` as it stands when the
+merger starts the pattern's log, and they leave in pattern order, with the
+packets of one pattern one after another.
+
+Every packet starts with a pattern word, followed by host records in
+ascending host order. A host record is a host word followed by two words for
+each logged failing shift, in shift order. Only hosts with a failing shift in
+the pattern have a record.
+
+======================= ======= ===========================================
+Word                    Bits    Field
+======================= ======= ===========================================
+Pattern word            15:0    Pattern number
+Pattern word            16      Last packet of this pattern
+Host word               5:0     Host index
+Host word               12:8    Entries logged (1 to ``log_depth``)
+Host word               31:16   Failing shifts not logged, saturating at
+                                65,535
+Entry word a            15:0    Shift index j
+Entry word a            20:16   First failing channel
+Entry word b            31:0    Masked XOR vector
+======================= ======= ===========================================
+
+Bits not listed are zero. A packet holds at most 1,024 payload words when it
+goes to the port and 192 when it goes to the mailbox. A pattern's log is
+split only between host records: a packet takes records in host order for
+as long as the next whole record fits, and the next packet starts with its
+own pattern word and that record. Only the last packet of the pattern has
+bit 16 of its pattern word set.
+
+Pattern abort
+~~~~~~~~~~~~~
+
+A change of ``NET_OWNER`` takes effect in the dispatcher between packets. If
+a pattern is partly sent at that moment (``net_partial`` high), the
+dispatcher aborts it with a one-cycle pulse of ``abort_pattern``, in a cycle
+in which it offers the network no packet word. Without the abort, the new
+owner's first STREAM would be taken as the rest of the old owner's pattern,
+and every bit would land on the wrong shift. With it, the new owner's first
+STREAM starts a new pattern under the configuration in force.
+
+The root takes the abort at the rising edge that ends the pulse, and
+``net_partial`` falls at that edge. An abort while ``net_partial`` is low has
+no effect. Payload words that the root has already taken are not dropped.
+They go down the chain ahead of the abort and are shifted as usual, so the
+abort waits behind the last words of the last packet. The root then sends
+an abort marker, which every node passes on like a capture marker, and sends
+nothing for K cycles after it (K = 4, as in Pattern flow). If the root's queue
+is full when it takes the abort, it takes no word until the abort is queued.
+
+When the abort marker passes a host, the host abandons the pattern:
+
+* it makes no further shift of the pattern and opens no capture window,
+* a failing shift made before the abort sets the sticky fail as usual, but
+  its log entry is discarded, and the aborted pattern produces no FAIL_LOG,
+* it takes the next data word as the start of frame 0 of a new pattern.
+
+The abort marker is not a capture marker, so the pattern number does not
+advance, and the next pattern carries the number of the aborted one. A
+CONFIG can follow the abort at once, because ``net_partial`` is low.
 
 Memory wrapper and repair
 -------------------------
 
-To be completed ahead of the wrapper RTL.
+Every macro m has a wrapper between its functional port (``func_req[m]``,
+``func_rdata[m]``) and its raw macro (``raw_req[m]``, ``raw_rdata[m]``). The
+wrapper holds the macro's repair word in a voted register, remaps spare rows,
+substitutes spare columns, multiplexes MBIST onto the raw port and captures
+correctable-error events. All wrappers are reached through one repair bus,
+which carries the writes of the OTP loader, REPAIR packets, the analyzer, the
+scrubber and soft repair.
+
+Geometry and addressing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Macro m has the geometry ``geom[macro_type[m]]`` of the configuration. In this
+section W is its width, D its depth, X its column mux, S_c its spare columns
+and S_r its spare rows. D and X are powers of two.
+
+=================== ===================================================
+Quantity            Value
+=================== ===================================================
+Raw width           W + S_c IOs. Spare column s is raw IO ``W + s``
+Raw depth           D + S_r x X words
+Logical rows        D / X, numbered 0 to D / X - 1
+Spare row i         raw row D / X + i, at the top of the array
+Raw address         ``row x X + colsel``
+=================== ===================================================
+
+A logical address a (taken modulo D) lies in row ``a / X`` and column select
+``a mod X``. Both are bit fields of a, since X is a power of two. Each IO owns
+X physical columns, and IO k at column select c sits in physical column
+
+    ``cpn_phys_col(k, c, X, mirror) = k x X + s``,
+
+where s is ``X - 1 - c`` for an odd k when the geometry's mirror flag is set,
+and c otherwise. Spare IOs use the same function with their raw index
+``W + s``. The wrappers, the analyzer and the model all use this function and
+``cpn_bg_bit`` from ``cpn_pkg``.
+
+Repair word
+~~~~~~~~~~~
+
+The repair word (``cpn_repair_word_t``) is 64 bits. Field ``col[j]`` belongs
+to spare column j (raw IO ``W + j``) and field ``row[i]`` to spare row i.
+
+======= ============ ===================================================
+Bits    Field        Meaning
+======= ============ ===================================================
+7:0     col[0].io    IO replaced by spare column 0
+8       col[0].en    Spare column 0 in use
+17:9    col[1]       Spare column 1, same layout
+26:18   col[2]       Spare column 2
+35:27   col[3]       Spare column 3
+47:36   row[0].row   Logical row replaced by spare row 0
+48      row[0].en    Spare row 0 in use
+61:49   row[1]       Spare row 1, same layout
+63:62   reserved     Zero
+======= ============ ===================================================
+
+Fields beyond the macro's own spares (``col[j]`` with j >= S_c, ``row[i]``
+with i >= S_r) should be zero. A spare found bad is recorded as a disabled
+field whose index is all ones (``io`` = 0xFF, ``row`` = 0xFFF). The wrapper
+stores and returns every bit as written, but steering uses only the fields of
+its own spares, and only a ``col[j]`` whose ``io`` is below W.
+
+Next to the word, the wrapper keeps a modified flag and, for every spare
+column, a pending bit and an aged bit. All of them are zero after ``rst_n``
+and are voted registers. Each has three copies, and every copy reloads from
+the majority of the three in every cycle unless the register is written, in
+which case all three take the new value. A single upset is therefore
+corrected at the next clock edge, and the voted value, which drives
+``repair_word[m]`` and the steering, does not change.
+
+Functional access
+~~~~~~~~~~~~~~~~~
+
+A functional request (``func_req[m].en`` high) is passed to the raw port in
+the same cycle, after row remap and column substitution. Read data appears on
+``func_rdata[m]`` in the next cycle, as with a plain synchronous macro, so the
+raw macro must return its data in the cycle after its request. Writes have no
+mask and write every raw IO. The write data of a read is zero, and when no
+request is passed on, ``raw_req[m]`` is all zero. In every cycle,
+``func_rdata[m]`` is ``raw_rdata[m]`` after the read substitution, so it is
+meaningful only in the cycle after a functional read.
+
+Row remap
+    If the request's row equals ``row[i].row`` of an enabled spare row i, the
+    access goes to raw row ``D / X + i`` at the same column select. If two
+    enabled fields name the row, the lower i is used. Other rows are not
+    moved.
+
+Column substitution on write
+    Every IO is written to its own column. A spare column j whose field is
+    enabled (committed or pending, see Soft repair) is written with the data
+    bit of IO ``col[j].io``. A spare column that is not in use is written
+    with zero.
+
+Column substitution on read
+    Bit k of the read data is taken from spare column j when ``col[j]`` is
+    enabled, names IO k and is not pending. If several fields qualify, the
+    lowest j is used. Otherwise bit k comes from IO k's own column.
+
+The row remap uses the repair state of the request cycle, and the read
+substitution uses the state of the cycle in which the data is returned. The
+steering is decoded straight from the voter outputs, so an upset in one copy
+never changes it.
+
+Functional requests are passed on during and after ``rst_n`` as well. Until
+the boot load has written the repair words, they are not repaired, so you
+should hold functional traffic until ``repair_ready`` is high.
+
+Repair bus
+~~~~~~~~~~
+
+The repair bus takes requests (``cpn_rb_req_t``) from five sources and
+broadcasts them to the wrappers through a registered tree.
+
+====== =================== =====================================
+Index  Source              Operations used
+====== =================== =====================================
+0      ``RB_SRC_LOADER``   LOAD, READ, RESTORE, COMMIT
+1      ``RB_SRC_PACKET``   WRITE (REPAIR packets)
+2      ``RB_SRC_BIRA``     WRITE (analyzer results with apply)
+3      ``RB_SRC_SOFT``     ADD_COLUMN
+4      ``RB_SRC_REGS``     READ
+====== =================== =====================================
+
+The bus grants at most one request per cycle. A source holds its valid and
+request until ready, and its ready is high in exactly the cycle in which it is
+granted. Sources are served round robin: after source s is granted, the
+priority order is s + 1, s + 2, ..., s (modulo five), and after ``rst_n``
+source 0 comes first. Nothing is granted while ``rst_n`` is low or in the
+first cycle after its release. While ``repair_ready`` is low, only
+``RB_SRC_LOADER`` is granted, so an early REPAIR or analyzer write can never
+be overwritten by the boot load.
+
+Latency is fixed. With M macros, let K be 0 for M up to 8, 1 for M up to 64
+and 2 above. For a request granted in cycle g:
+
+* the wrapper executes it in cycle g + 1 + K,
+* its effect is visible at ``repair_word[m]`` and in the steering from cycle
+  g + 2 + K,
+* its response is on the bus in cycle g + 3 + 2K.
+
+Requests therefore take effect in grant order, on one macro and across
+macros, and every operation sees the state left by the one granted before
+it. Every granted request gets exactly one response (``cpn_rb_rsp_t``), in
+grant order, broadcast to all sources with ``src``, ``op`` and ``macro``
+copied from the request. A request for a macro index at or above
+``num_macros`` reaches no wrapper and is answered with ``RB_NO_MACRO`` at the
+same latency, with the word and flags zero.
+
+In every other response, ``word`` and ``modified`` are the values after the
+operation, and ``disagree`` is high when the three copies of any of the
+wrapper's voted registers differed in the cycle the operation was executed.
+
+Operations
+~~~~~~~~~~
+
+============== ================================================== ==============================
+Operation      Effect in the wrapper                              Status
+============== ================================================== ==============================
+LOAD           Writes the word, clears modified, pending, aged    ``RB_OK``
+RESTORE        If modified is clear, writes the word and clears   ``RB_OK``
+               pending and aged. Otherwise changes nothing
+WRITE          Writes the word, sets modified, clears pending     ``RB_OK``
+               and aged
+ADD_COLUMN     Gives a spare column to IO ``io`` for writes only  ``RB_OK``, ``RB_NO_SPARE``,
+               (see Soft repair)                                  ``RB_ALREADY``
+COMMIT         Advances the pending spare columns (see Soft       ``RB_OK``
+               repair)
+READ           Changes nothing                                    ``RB_OK``
+============== ================================================== ==============================
+
+LOAD, WRITE and an applied RESTORE take effect at once for reads and writes.
+They are meant for macros that are not in functional use (at boot, on the
+tester, after MBIST). A read through a spare that one of them has just
+enabled returns whatever that spare holds. A RESTORE answered with modified
+set was not applied.
+
+Soft repair
+~~~~~~~~~~~
+
+ADD_COLUMN brings a spare column into use under live traffic in two steps, so
+reads never see a spare that has not been filled.
+
+1. ADD_COLUMN for IO k answers ``RB_ALREADY`` and changes nothing if an
+   enabled ``col[j]`` (j < S_c) names k, whether pending or not. It answers
+   ``RB_NO_SPARE`` and changes nothing if k >= W or if no spare column is
+   free. A spare column j < S_c is free when ``col[j].en`` is clear and
+   ``col[j].io`` is not all ones, so a bad spare is never taken. Otherwise
+   the lowest free j gets ``col[j] = {en: 1, io: k}``, pending[j] is set,
+   aged[j] is cleared and modified is set. From then on every write of IO k
+   also goes to spare j, while reads of IO k still come from its own column.
+2. A COMMIT visits every pending spare column. A column whose aged bit is
+   clear gets it set. A column whose aged bit is set has pending and aged
+   cleared, and reads of its IO switch to the spare from then on.
+
+Reads therefore switch at the second COMMIT after ADD_COLUMN, never at the
+first. The scrubber sends COMMIT once per repair-scrub interval, and the
+system's memory scrub must rewrite every word of the macro within one such
+interval. Between the two COMMITs a full interval of writes has gone to the
+spare, so it holds current data when reads switch.
+
+MBIST access
+~~~~~~~~~~~~
+
+While the engine holds ``bist_sel`` high, ``bist_active[m]`` is high, the
+wrapper ignores functional requests, and the raw port is driven by the
+engine's broadcast operation (``cpn_bist_op_t``). An operation is carried out
+when its ``valid`` is high and its address is in range. ``we`` writes and
+``re`` reads and compares. With both set, the operation is a write.
+
+============ ================= ========================================= =====================
+``bist_raw`` Address           Access                                    In range
+============ ================= ========================================= =====================
+1 (raw)      Raw address       Raw array, no row remap or substitution,  below D + S_r x X
+                               spare rows and columns included
+0 (repaired) Logical address   Row remap and column substitution as for  below D
+                               a functional access
+============ ================= ========================================= =====================
+
+An address out of range is ignored, so in parallel mode a smaller macro skips
+the addresses past its own depth.
+
+The data of every cell comes from the background and polarity of the
+operation:
+
+    ``cpn_bg_bit(bg, polarity, r[0], cpn_phys_col(k, c, X, mirror)[0])``,
+
+where, in raw mode, r is the raw row, c the column select and k the raw IO
+(spares included). In repaired mode r is the logical row and k the logical IO
+(below W), so the repaired memory shows the same pattern as a fault-free one.
+A write stores this data. A read compares the returned data (raw in raw mode,
+after substitution in repaired mode) with it.
+
+A read carried out in cycle t reports a mismatch in cycle t + 2 on
+``bist_fail`` (``cpn_bist_fail_t``). ``valid`` is high for that one cycle,
+``row`` and ``colsel`` give the address compared, and ``io_fail`` has a bit
+set for each failing IO. In raw mode ``row`` is the raw row and ``io_fail``
+is in raw IO order, spares at bits W and up. In repaired mode ``row`` is the
+logical row and only bits below W can be set. A read without a mismatch
+reports nothing, and ``bist_fail`` is all zero in every cycle without a
+report.
+
+``bist_sticky`` is set in the cycle a fail is reported and stays high until
+the cycle after ``bist_clear``. In terms of cycles,
+``sticky(t + 1) = (sticky(t) and not bist_clear(t)) or bist_fail.valid(t + 1)``,
+so a fail reported right after a clear is kept.
+
+ECC events
+~~~~~~~~~~
+
+``ecc_event[m]`` reports a corrected bit of a functional read by its logical
+address and bit. The wrapper maps it to the physical column that holds the
+bit: ``cpn_phys_col(k, a mod X, X, mirror)`` for bit k, or the same with
+``W + j`` when reads of bit k come from spare column j in the event's cycle.
+Events for a bit at or above W are ignored.
+
+The wrapper holds one event and offers it to soft repair with a valid and
+ready handshake (``ecc_phys_valid``, ``ecc_phys_col``, ``ecc_phys_ready``),
+from the cycle after the event until it is taken. An event that arrives while
+the held event is not being taken in the same cycle is lost, and
+``ecc_lost`` counts it, saturating at 255. Only ``rst_n`` clears the count.
+
+REPAIR packets
+~~~~~~~~~~~~~~
+
+The REPAIR writer takes a packet only once ``repair_ready`` is high. It turns
+each entry, in order, into a WRITE from ``RB_SRC_PACKET``, and skips an entry
+whose macro index is at or above ``num_macros`` without a bus request. After
+the last entry it waits for the response of every WRITE and then, if
+``ack_req`` is set or an entry was skipped, sends the ACK with the counts of
+written and skipped entries. The next REPAIR packet is taken only after that.
 
 MBIST and redundancy analysis
 -----------------------------
 
-To be completed ahead of the MBIST RTL.
+The MBIST unit holds one March program and one engine for every group of 32
+macros. Engine e serves macros 32e to 32e + 31, so there are
+``ceil(num_macros / 32)`` engines, and every engine has its own redundancy
+analyzer. An MBIST packet selects engines and macros, optionally loads a new
+program, and starts a run on every selected engine at once. Each run ends
+with MBIST_RESULT packets, and, in serial mode, each tested macro also gets a
+repair analysis whose repair word can be written to the macro on the repair
+bus.
+
+MBIST packet
+~~~~~~~~~~~~
+
+Word 0 is the command and word 1 the macro mask. With ``load`` set, the
+program follows in words 2 and up, one word per element.
+
+===== ======= ================ ============================================
+Word  Bits    Field            Meaning
+===== ======= ================ ============================================
+0     15:0    engine_mask      Bit e starts engine e. Bits of engines that
+                               do not exist are ignored
+0     16      serial           1: one macro at a time, raw, with analysis.
+                               0: all selected macros in parallel
+0     17      repaired         Parallel mode only. 1: through the repair
+                               steering. 0: raw array, spares included
+0     18      apply            Serial mode only. Write every repair found to
+                               the macro on the repair bus
+0     19      load             Load the program carried in words 2 and up
+0     23:20   elements_minus1  Elements in the program minus one (with
+                               ``load``)
+1     31:0    macro_mask       Bit k selects macro 32e + k in every started
+                               engine e. Bits of macros that do not exist are
+                               ignored
+2+j   31:0    element j        See below (with ``load``)
+===== ======= ================ ============================================
+
+Unlisted bits are ignored. The payload length must be 2 without ``load`` and
+``3 + elements_minus1`` with it. A packet of any other length changes nothing
+and is answered with ERROR REFUSED.
+
+======= ============ =================================================
+Bits    Field        Meaning
+======= ============ =================================================
+0       down         Address order. 0: ascending, 1: descending
+3:1     ops_minus1   Operations per address minus one. 6 and 7 count as 5
+5:4     background   ``cpn_bg_e``: solid, checkerboard, row stripe,
+                     column stripe
+6       polarity     Inverts the background
+19:8    ops          Operation k in bits ``9 + 2k`` and ``8 + 2k``:
+                     0 r0, 1 r1, 2 w0, 3 w1
+======= ============ =================================================
+
+The program is kept until the next packet with ``load``. After ``rst_n`` the
+program is empty, and a run of the empty program tests nothing and passes
+every macro. A packet with ``load`` that starts no engine (``engine_mask``
+naming no existing engine) only replaces the program.
+
+When a packet waits
+~~~~~~~~~~~~~~~~~~~
+
+The unit holds the dispatcher at the first word of an MBIST packet, so the
+packets behind it wait too, until all of the following hold:
+
+* ``repair_ready`` is high,
+* with ``load`` set, every engine and every analyzer is idle, so the program
+  never changes under a running engine,
+* without ``load``, every engine the packet starts is idle, and the other
+  engines may go on running,
+* the ACK or ERROR of the previous MBIST packet has been handed on.
+
+An engine is busy from the start of a run until the last MBIST_RESULT of the
+run has been handed to the response path, with any analysis and repair write
+before it. A packet that starts engine 0 while engine 1 runs is therefore
+applied at once, and a packet that loads a program waits for both.
+
+With ``ack_req`` set, the ACK is sent when the run starts, in the cycle after
+the last payload word is taken. A packet that only loads the program is
+answered when the program has been written.
+
+Running the program
+~~~~~~~~~~~~~~~~~~~
+
+The engine broadcasts one operation per cycle. For each element in program
+order, it visits every address in the element's order and carries out the
+element's operations on each address, in order, before it moves on. There
+are no idle cycles between operations, addresses or elements of one run of
+one macro set. Operation rX or wX is sent with the element's background and
+with ``polarity`` inverted when X is 1. The wrapper computes the cell data
+from them (Memory wrapper and repair, MBIST access).
+
+=========== ============= ==================== ===================================
+Mode        Wrapper mode  Addresses            Macros
+=========== ============= ==================== ===================================
+Parallel    raw or        0 to N - 1, N the    Every selected macro at once. A
+            repaired      largest count among  macro ignores the addresses past
+                          the selected macros  its own count
+Serial      raw           0 to N - 1 of the    One selected macro at a time, in
+                          macro under test     increasing index order
+=========== ============= ==================== ===================================
+
+A macro's address count is D + S_r x X in raw mode and D in repaired mode.
+With ascending order the addresses run from 0 to N - 1, with descending
+order from N - 1 to 0. An element of k operations therefore takes k x N
+cycles.
+
+Before a macro set starts, the engine selects it (``bist_sel``) and clears its
+sticky fail. After the last operation it waits until the last fail report
+has arrived, and then reads the sticky fails. In serial mode the engine then
+hands the macro to the analyzer, waits for its outcome
+and any repair write, reports the macro, and only then selects the next
+macro.
+
+MBIST_RESULT packet
+~~~~~~~~~~~~~~~~~~~
+
+Every MBIST_RESULT has a payload of four words. A parallel run of an engine
+sends one packet. A serial run sends one packet per selected macro, in macro
+order. A run whose macro mask selects no existing macro of the engine sends
+one packet with no macro. The last packet of a run has ``last`` set.
+
+===== ======= =============== =============================================
+Word  Bits    Field           Meaning
+===== ======= =============== =============================================
+0     3:0     engine          Engine index
+0     4       serial          Copied from the command
+0     5       repaired        Copied from the command (zero in serial mode)
+0     6       apply           Copied from the command (zero in parallel mode)
+0     7       last            Last packet of this engine's run
+0     16:8    macro           Serial: the macro reported. Parallel: zero
+0     17      analyzed        Serial: the packet carries an analysis
+0     18      repairable      Serial: the macro is repairable (also when it
+                              has no fail)
+0     19      applied         Serial: the repair word was written
+0     20      overflow        Serial: unrepairable because the fail table
+                              overflowed
+1     31:0    fail            Bit k: macro 32e + k failed. Parallel: every
+                              selected macro. Serial: only the macro
+                              reported
+2     31:0    repair_lo       Repair word bits 31:0 of a repairable macro,
+                              else zero
+3     31:0    repair_hi       Repair word bits 63:32 of a repairable macro,
+                              else zero
+===== ======= =============== =============================================
+
+MBIST_RESULT packets go to the destination in register ``CTRL``. Packets of
+one engine leave in order. Packets of different engines leave in the order in
+which their macros finished, and engines that finish together take turns.
+
+Redundancy analysis
+~~~~~~~~~~~~~~~~~~~
+
+In serial mode the analyzer takes the macro's fail reports, at most one per
+cycle, while the program runs. A report names a raw row and a set of failing
+raw IOs. The analyzer works on (row, IO) cells, because a spare column
+replaces every physical column of an IO and a spare row one physical row. A
+cluster of adjacent physical cells in one row therefore falls into one or a
+few neighbouring IOs and into several logical words, since each IO owns X
+adjacent physical columns. Below, R = D / X is the number of logical rows, W the width, and S_r and S_c
+the spare rows and columns of the macro under test. Raw row R + i is spare
+row i and raw IO W + j is spare column j.
+
+A repair chooses a set of logical rows for the spare rows and a set of
+logical IOs for the spare columns. It is valid when every logical cell,
+after row remap and column substitution, reads a physical cell without a
+fail. So a fail in a spare counts only where the repair reads through it:
+
+* a fail at a logical row and IO must lie in a repaired row or a repaired IO,
+* a fail in spare column j at logical row r matters when j is used and r is
+  not repaired,
+* a fail in spare row i at logical IO k matters when i is used and k is not
+  repaired,
+* a fail where spare row i crosses spare column j matters when both are
+  used.
+
+The analyzer keeps its fail table in flops. With S_r and S_c here the largest
+spare counts among the configuration's geometries, it has a row table of
+S_r + 2 S_c S_r entries (row address, must-repair flag, failing IOs as bits
+over the IO table, failing spare columns) and an IO table of S_c + 2 S_r S_c
+entries (IO index, must-repair flag, count of failing rows, spare rows that
+fail in this IO), plus per spare a count and an unusable flag, and a bit for
+every crossing of a spare row and a spare column. The rules applied as each
+report arrives are:
+
+* A logical row with more than S_c failing logical IOs is a must-repair
+  row. Its further logical IOs are not recorded.
+* A logical IO with more than S_r failing logical rows is a must-repair IO.
+  A report in a new row whose logical IOs are all must-repair IOs, counting
+  those that become so with this report, and which fails no spare column,
+  creates no row entry.
+* A spare column failing in more than S_r logical rows, and a spare row
+  failing in more than S_c logical IOs, is unusable.
+* A report that needs a row or IO entry when its table is full marks the
+  table as overflowed.
+
+Any repairable macro fits these tables, so an overflow means the macro is
+unrepairable. Such a result has ``overflow`` set.
+
+When the program ends, the analyzer searches depth-first over the spare-row
+choices, one node per cycle. It branches on rows only: once the repaired rows
+and the spare rows used are fixed, the IOs that need a spare column are
+determined (the IOs failing in rows left unrepaired, every must-repair IO,
+and every IO failing in a used spare row), so columns need no branching. The
+nodes are: no repaired row, every row entry alone on either spare row, and
+every pair of row entries on both spare rows. A node is a valid repair when
+it contains every must-repair row, uses no unusable spare row, and has at
+least as many usable spare columns as IOs to replace. A spare column j is usable at a node when it is
+not unusable, every logical row it fails in is repaired, and it crosses no
+failing cell of a used spare row. The search stops at the first valid node.
+It visits at most 1 + S_r N + N (N - 1) / 2 nodes when S_r is 2 and 1 + N
+when S_r is 1, with N the number of row entries in use. With the largest
+table (2 spare rows, 4 spare columns, N = 18) that is 190 nodes. A search
+that finds no valid node, or an overflowed table, gives "unrepairable".
+Because the nodes cover every choice of spare rows, the analyzer finds a
+repair whenever one exists.
+
+Result word
+~~~~~~~~~~~
+
+For a repairable macro the analyzer builds a repair word (Memory wrapper and
+repair, Repair word):
+
+* a used spare row i has ``row[i] = {en: 1, row}`` with the logical row it
+  replaces,
+* each IO to replace takes a usable spare column, lowest column first, as
+  ``col[j] = {en: 1, io}``,
+* an unused spare that has a fail in a cell the repair would read through it
+  (for a spare column, a fail in an unrepaired logical row or in a used spare
+  row; for a spare row, a fail in an unreplaced logical IO or in a used spare
+  column) is marked bad, ``en`` clear and the index all ones,
+* every other field is zero.
+
+A macro without a fail is repairable with a word of zero. Different
+analyzers may choose different valid repairs, and a checker must accept any
+valid repair with the same repairability.
+
+With ``apply`` set, the word of each macro that failed and is repairable is
+written with a WRITE from ``RB_SRC_BIRA``, and ``applied`` is set once the
+bus has granted it. A macro without a fail or an unrepairable macro is not
+written. Every unrepairable macro raises ``irq_unrepairable``.
 
 Repair loader and scrub
 -----------------------
 
-To be completed ahead of the loader RTL.
+After every release of ``rst_n`` the repair loader reads the repair image from
+the OTP array, decodes and checks it, and writes every macro's repair word
+with a LOAD on the repair bus. Until it has finished, ``repair_ready`` is low,
+the repair bus grants only the loader, and REPAIR and MBIST packets wait.
+``STATUS.BOOT`` gives the outcome.
+
+OTP read port
+~~~~~~~~~~~~~
+
+The loader reads the image once, one word per request, from address 0 up to
+its last word. A request is taken when ``otp_req_valid`` and
+``otp_req_ready`` are both high, and ``otp_req_addr`` is held with the valid
+until then. The OTP answers every request with one ``otp_rsp_valid`` pulse
+carrying the word, in request order and at any latency.
+
+The response has no ready, so the loader keeps at most eight words
+outstanding, counting both requests not yet answered and words received but
+not yet passed to its decoder. With an OTP that takes one request every four
+cycles, the loader therefore never slows the load as long as each response
+arrives within 30 cycles of the cycle in which its request was taken. A slower
+OTP only makes the load longer.
+
+``otp_req_valid`` is low while the reset is in effect and in the first cycle
+after it ends, and the first request is offered in the second cycle. The OTP
+must drop the requests that are outstanding when ``rst_n`` is asserted, so
+that no response arrives after the release for a request made before it.
+
+Image format
+~~~~~~~~~~~~
+
+The image is stored exactly as a REPAIR packet with RS at t = 16 would be sent
+on the port: two header words, then the body (payload and CRC-32 word) cut
+into codewords as described in Packets, Reed-Solomon framing. With M =
+``num_macros``, the payload has 2M words. Payload word 2m holds bits 31:0 and
+word 2m + 1 bits 63:32 of the repair word of macro m.
+
+============ ==============================================================
+OTP words    Contents
+============ ==============================================================
+0 and 1      Header words, read and ignored
+2 and up     ``ceil((2M + 1) / 55)`` codewords, each of up to 55 data words
+             followed by eight parity words. Only the last is shorter
+============ ==============================================================
+
+The image has ``2 + (2M + 1) + 8 x ceil((2M + 1) / 55)`` words. At M = 512
+the body has 1,025 words in 19 codewords (18 of 55 data words and one of 35),
+and the image has 2 + 1,025 + 152 = 1,179 words.
+
+The stored header words are not checked, because a single bad bit in them
+would otherwise reject the image at every boot. The loader uses a header built
+from constants and the configuration instead, and the CRC-32 word of the image
+must be the CRC-32 over that header and the payload (Packets, CRC-32). You
+should store the same header in words 0 and 1, so that the image is a valid
+REPAIR packet.
+
+============ =============================================
+Field        Value
+============ =============================================
+sync         0xC5
+type         REPAIR (0x3)
+rs           1
+t_minus1     15
+ack_req      0
+length       2M
+seq          0
+reserved     Zero, both fields
+crc8         CRC-8 of the header, as for every packet
+============ =============================================
+
+At M = 512 the header words are 0xC53F8400 and 0x00000048. At M = 8 they are
+0xC53F8010 and 0x000000A0.
+
+Check and load
+~~~~~~~~~~~~~~
+
+The loader passes the body through its own RS decoder and writes the decoded
+payload to its image RAM, one 64-bit word per macro. The image is clean when
+every codeword is correctable and the decoded CRC-32 word matches. Otherwise
+it is bad, and nothing of it reaches a macro.
+
+For a clean image the loader then sends one LOAD from ``RB_SRC_LOADER`` for
+each macro, in the order 0 to M - 1, carrying the macro's word with ``io``
+zero. It offers one LOAD per cycle and holds it until granted. Since no other
+source is granted before ``repair_ready``, the LOADs are granted in M
+consecutive cycles.
+
+============ ========================== =============== ===============================
+Image        Repair words               ``boot_status`` Interrupt
+============ ========================== =============== ===============================
+Clean        Written by LOAD            1 (clean)       None
+Bad          Left zero, no LOAD is sent 2 (bad image)   Sets ``IRQ_STATUS.UNCORRECTABLE``
+                                                        once
+============ ========================== =============== ===============================
+
+A bad image is not counted in the error counters, which count packets.
+
+``boot_status`` is 0 while the load runs. With a clean image,
+``repair_ready`` rises and ``boot_status`` becomes 1 in the cycle after the
+response to the last LOAD is on the repair bus. Every repair word and the
+steering of every macro therefore show the image by the time you see
+``repair_ready`` high. With a bad image, ``repair_ready`` rises and
+``boot_status`` becomes 2 as soon as the last codeword has been decoded, at
+the same edge as the uncorrectable event. In both cases ``repair_ready`` then
+stays high until the next reset, so MBIST and REPAIR packets can go ahead and
+the part can still be tested and repaired from the ground after a bad image.
+
+With the OTP taking one request every four cycles, the load ends about
+``4 x words + L + 2t + W + 6 + M + 3 + 2K`` cycles after the release, where L
+is the OTP response latency, W the port words of the last codeword and K the
+repair bus depth (Memory wrapper and repair, Repair bus). The requirements
+allow 6,000 cycles for 512 macros.
+
+Reset during the load
+~~~~~~~~~~~~~~~~~~~~~
+
+A reset stops the load at once. The repair registers are reset with it, so
+LOADs already carried out are undone. After the release the loader starts
+again from OTP word 0, and ``repair_ready`` stays low until the new load ends.
+
+Scrub and soft-repair commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The periodic repair scrub (re-reading the image and sending RESTORE to every
+unmodified macro whose word differs) and the COMMIT of soft-repair columns are
+flight-build features that are not in this build. The loader sends no READ,
+RESTORE or COMMIT, ``SCRUB_INTERVAL`` has no effect, and
+``irq_scrub_mismatch`` stays low.
 
 Registers, TAP and mailbox
 --------------------------
 
-To be completed ahead of the register RTL.
+``cpn_regs`` is one register file for software and the test host. The flight
+build reaches it through APB4, the ground build through the TAP. Each access
+is a single 32-bit word, and one access is handled at a time. The mailbox
+inside it carries whole packets between the register interface and the packet
+path, so the register interface can act as a second packet source.
+
+Register map
+~~~~~~~~~~~~
+
+Offsets are in words. The APB byte address is four times the offset, and the
+TAP register-access address is the same byte address. Bits not listed read as
+zero and are ignored on write. Writes to read-only registers are ignored. An
+access to an address that is not listed reads zero and is answered with an
+error (``pslverr`` on APB, the error flag on the TAP).
+
+====== ================== ====== ==============================================================
+Offset Register           Access Contents
+====== ================== ====== ==============================================================
+0x00   ``ID``             RO     ``CFG.idcode``
+0x01   ``CTRL``           RW     Response RS and t, result route, network owner
+0x02   ``SCRUB_INTERVAL`` RW     Cycles of ``clk`` between repair-scrub passes, zero for none
+0x03   ``SOFT_THRESHOLD`` RW     Bits 7:0, corrections of one physical column that start a soft repair, zero for none
+0x04   ``PORT_CTRL``      RW     Bit 0 ``ABORT``, see Port abort
+0x05   ``STATUS``         RO     Boot, network, MBIST and mailbox status
+0x06   ``STICKY_LO``      RO     Sticky fail of hosts 31 to 0
+0x07   ``STICKY_HI``      RO     Sticky fail of hosts 63 to 32
+0x08   ``SEQ``            RO     Expected sequence number of the port (15:0) and the mailbox (31:16)
+0x09   ``MBIST_BUSY``     RO     Bit e set while MBIST engine e runs, bits 15:0
+0x0C   ``IRQ_STATUS``     RW1C   Interrupt status
+0x0D   ``IRQ_ENABLE``     RW     Interrupt enables, same bit positions
+0x11   ``ERR_HEADER``     RC     Error counter of cause HEADER
+...    ...                RC     One counter at 0x10 + cause code, for every cause from 0x1 to 0xA
+0x1A   ``ERR_ABORTED``    RC     Error counter of cause ABORTED
+0x20   ``REPAIR_SEL``     RW     Bits 8:0, macro index. A write starts a repair-register read
+0x21   ``REPAIR_FLAGS``   RO     Outcome of the repair-register read
+0x22   ``REPAIR_LO``      RO     Voted repair word, bits 31:0
+0x23   ``REPAIR_HI``      RO     Voted repair word, bits 63:32
+0x28   ``MBX_IN_DATA``    WO     Appends one word to the incoming packet
+0x29   ``MBX_IN_CTRL``    WO     Bit 0 ``OFFER``, bit 1 ``CLEAR``
+0x2A   ``MBX_IN_STATUS``  RO     Incoming mailbox state
+0x2C   ``MBX_OUT_DATA``   RO     Reading takes the next word of the waiting responses
+0x2D   ``MBX_OUT_STATUS`` RW1C   Outgoing mailbox state
+====== ================== ====== ==============================================================
+
+RW1C bits are cleared by writing one. RC counters are cleared by a write of
+any value. WO registers read as zero.
+
+============================ ====== ============ =====================================================
+Field                        Bits   Reset        Meaning
+============================ ====== ============ =====================================================
+``CTRL.RESP_RS``             0      0 (ground)   Responses carry RS. Reads one in the flight build, where writes to it are ignored
+``CTRL.RESP_T``              8:4    16           t of response RS, 1 to 16
+``CTRL.RESULT_ROUTE``        12     0            Destination of FAIL_LOG and MBIST_RESULT: 0 port, 1 mailbox
+``CTRL.NET_OWNER``           13     0            Source that owns the scan network: 0 port, 1 mailbox
+``STATUS.REPAIR_READY``      0      0            The boot load has ended
+``STATUS.BOOT``              2:1    0            0 load running, 1 image clean and applied, 2 image bad (repair words left zero)
+``STATUS.NET_DRAINED``       3      0            The scan network has drained
+``STATUS.MBIST_BUSY``        4      0            Some MBIST engine runs
+``STATUS.MBX_OVERFLOW``      5      0            Same as ``MBX_OUT_STATUS.OVERFLOW``
+``IRQ_*.UNREPAIRABLE``       0      0            Unrepairable memory (BIRA result or soft repair with no spare)
+``IRQ_*.UNCORRECTABLE``      1      0            Uncorrectable packet or OTP image (RS or CRC failure)
+``IRQ_*.SCRUB_MISMATCH``     2      0            The repair scrub restored a register
+``REPAIR_FLAGS.DONE``        0      0            The read has ended and the fields below are valid
+``REPAIR_FLAGS.MODIFIED``    1      0            The macro's modified flag
+``REPAIR_FLAGS.DISAGREE``    2      0            The three copies of the repair register disagreed
+``REPAIR_FLAGS.BUSY``        3      0            A read is under way
+``REPAIR_FLAGS.STATUS``      5:4    0            0 OK, 3 no such macro
+``MBX_IN_STATUS.LEVEL``      8:0    0            Words in the incoming packet, 0 to 256
+``MBX_IN_STATUS.BUSY``       16     0            The packet is offered and not yet wholly taken by the framer
+``MBX_IN_STATUS.OVERRUN``    17     0            A word was refused because the packet already held 256 words
+``MBX_OUT_STATUS.LEVEL``     8:0    0            Words of whole responses waiting, 0 to 256
+``MBX_OUT_STATUS.PACKETS``   23:16  0            Whole responses waiting
+``MBX_OUT_STATUS.OVERFLOW``  31     0            A response to the mailbox was dropped (RW1C)
+============================ ====== ============ =====================================================
+
+Every other register resets to zero, except ``ID``, and the read-only
+registers show their inputs from the first cycle after reset.
+
+A ``CTRL`` write whose ``RESP_T`` is outside 1 to 16 changes nothing and is
+answered with an error. ``RESP_RS`` and ``RESP_T`` apply to responses whose
+first word leaves after the write is answered. ``RESULT_ROUTE`` applies to
+FAIL_LOG and MBIST_RESULT packets started after the write, and a packet
+already started goes to its old destination. ``NET_OWNER`` applies to packets
+dispatched after the write. A pattern that the old owner has partly sent is
+abandoned as described in Pattern abort, so the new owner always starts a new
+pattern.
+
+Error counters and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each error counter counts the packets dropped or refused with its cause and
+stops at 0xFFFF. A write of any value clears it. When an error and the
+clearing write meet in one cycle, the clear is applied first, so the counter
+reads one afterwards.
+
+An event sets its bit in ``IRQ_STATUS``. Writing one to the bit clears it, and
+when an event and the clearing write meet in one cycle the bit stays set. Each
+interrupt output is the level ``IRQ_STATUS & IRQ_ENABLE`` of its bit. It is
+driven from a register that is loaded at the same clock edge as the two
+register bits, so it never glitches.
+
+Repair-register read
+~~~~~~~~~~~~~~~~~~~~
+
+A write to ``REPAIR_SEL`` clears ``DONE``, sets ``BUSY`` and issues one READ of
+that macro on the repair bus. When the answer arrives, ``REPAIR_LO``,
+``REPAIR_HI``, ``MODIFIED`` and ``DISAGREE`` are loaded, ``BUSY`` clears and
+``DONE`` is set. The repair bus grants only the loader until ``repair_ready``,
+so a read before then ends after the boot load. For a macro index at or above
+``num_macros`` no READ is issued, and the read ends at once with ``STATUS``
+3 and a zero word. A write to ``REPAIR_SEL`` while ``BUSY`` is set changes
+nothing and is answered with an error. Reading ``REPAIR_SEL`` returns the macro
+of the last read started.
+
+Registers can read repair registers but never write them.
+
+Port abort
+~~~~~~~~~~
+
+``PORT_CTRL.ABORT`` lets you recover the mailbox and the responses when the
+port's sender or receiver has stopped in the middle of a packet. While
+``ABORT`` is set:
+
+* the port packet being received, if its header has passed and its last word
+  has not yet arrived, is dropped with the cause ABORTED and counted in
+  ``ERR_ABORTED``. Its ERROR ABORTED is sent to the port once ``ABORT`` is
+  cleared. A header that has only partly arrived is discarded without an
+  ERROR,
+* the port takes no part in arbitration, so mailbox packets pass.
+  ``tp_in_ready`` (``s_axis_tready``) is held high and every port word is
+  discarded, so a sender stopped in the middle of a packet is drained,
+* every response word to the port is discarded as if taken, and
+  ``tp_out_valid`` (``m_axis_tvalid``) is low. A response partly sent when
+  ``ABORT`` is set loses its remaining words.
+
+A port packet whose last word has arrived is not affected. The port's expected
+sequence number does not change. When ``ABORT`` is cleared, the framer takes
+the next port word as the start of a packet, so a sender that resumes in the
+middle of a packet is resynchronized as after a header failure. Responses to
+the port that start after the clear are sent whole.
+
+TAP
+~~~
+
+The TAP is an IEEE 1149.1 controller on ``tck`` with the asynchronous reset
+``trst_n``. Its instruction register is 4 bits long and captures 0b0001.
+``tdi`` and ``tms`` are sampled on the rising edge of ``tck``, and ``tdo``
+changes on the falling edge. Each data register shifts bit 0 first. There is
+no boundary-scan register.
+
+====== ============== ======== ============================================
+Code   Instruction    DR bits  Capture-DR loads
+====== ============== ======== ============================================
+0x1    IDCODE         32       ``CFG.idcode``
+0x8    REG_ACCESS     46       The oldest unreported result, see below
+0xF    BYPASS         1        Zero
+other  BYPASS         1        Zero
+====== ============== ======== ============================================
+
+IDCODE is selected after ``trst_n`` and after Test-Logic-Reset.
+
+The REG_ACCESS data register is 46 bits long. What you shift in is a request:
+
+====== ============ ==============================================
+Bits   Field        Meaning
+====== ============ ==============================================
+31:0   data         Write data
+43:32  address      Byte address, bits 1:0 ignored
+44     write        One for a write, zero for a read
+45     request      One to issue the request at Update-DR
+====== ============ ==============================================
+
+What Capture-DR loads is a result:
+
+====== ============ ==============================================
+Bits   Field        Meaning
+====== ============ ==============================================
+31:0   data         Read data of the result, zero for a write or with ``done`` zero
+32     done         A result is reported in this capture
+33     error        The access was answered with an error
+34     lost         A request was lost since the last capture, see below
+45:35  zero
+====== ============ ==============================================
+
+At Update-DR with ``request`` set, the TAP pushes the request into a
+four-entry asynchronous FIFO to the ``clk`` domain. The ``clk`` side issues the
+requests to ``cpn_regs`` one at a time, in order, and returns each result
+through a second four-entry FIFO to ``tck``. Each Capture-DR of REG_ACCESS
+takes the oldest result not yet reported and sets ``done``. When none has
+arrived, ``done`` is zero and the result stays queued for a later capture.
+Results therefore come back in request order, and the host matches them by
+counting. With ``tck`` at 40 MHz or less, a result is ready for a capture
+that follows its Update-DR after at least two cycles in Run-Test/Idle.
+
+A request at Update-DR that finds the request FIFO full, or in reset, is
+dropped and never carried out. ``lost`` is then set in the next capture. A
+host that keeps at most four requests outstanding never meets a full FIFO.
+
+Resets of the TAP
+~~~~~~~~~~~~~~~~~
+
+``trst_n`` resets the TAP controller to Test-Logic-Reset, selects IDCODE, and
+resets the ``tck`` side of both FIFOs. ``rst_n`` resets the ``clk`` side. A
+reset of either side clears the pointers of both sides of both FIFOs, at once
+when it is asserted, and each side resumes when its own reset has been
+released on its own clock, so neither side resumes with a pointer the other
+has lost. A request is carried across whole or not at all.
+
+* ``trst_n`` alone: requests still in the request FIFO are discarded and not
+  carried out. A request already issued to ``cpn_regs`` is carried out, but its
+  result is discarded, as are results waiting in the result FIFO. ``lost`` is
+  cleared.
+* ``rst_n`` alone: every register is reset, queued requests and results are
+  discarded, and the next REG_ACCESS capture shows ``lost``. The TAP state and
+  instruction do not change, and ``tdo`` keeps shifting.
+* Test-Logic-Reset reached through ``tms`` resets the TAP state and
+  instruction but not the FIFOs, so queued requests and results are kept.
+
+Mailbox
+~~~~~~~
+
+The incoming mailbox holds one packet of up to 256 port words, exactly as they
+would arrive at the test port (header, body, RS parity and CRC). You push the
+words in order into ``MBX_IN_DATA`` and then write ``OFFER``. The mailbox then
+offers the packet to the framer, which takes it whole at a packet boundary. The
+framer treats the mailbox like the port. The end of the offered words plays
+the part of TLAST, so a packet whose framing does not end on its last offered
+word is dropped with the cause FRAMING, and a header whose length cannot fit
+256 port words is dropped with the cause LENGTH. The mailbox never looks into
+the words.
+
+``BUSY`` is set from ``OFFER`` until the framer has taken the last word, and
+then ``LEVEL`` returns to zero. The following accesses change nothing and are
+answered with an error:
+
+* a push while ``BUSY`` is set,
+* a push to a packet that already holds 256 words, which also sets
+  ``OVERRUN``,
+* ``OFFER`` while ``BUSY`` is set or with ``LEVEL`` zero,
+* ``CLEAR`` while ``BUSY`` is set.
+
+``OFFER`` while ``OVERRUN`` is set discards the packet instead of offering it,
+clears ``LEVEL`` and ``OVERRUN``, and is answered with an error, so a packet
+longer than 256 words never reaches the framer and uses no sequence number.
+``CLEAR`` discards the packet being filled and clears ``OVERRUN``. ``OFFER``
+and ``CLEAR`` in one write act as ``CLEAR``.
+
+The outgoing mailbox holds up to 256 words of responses. A response to the
+mailbox is stored whole, and it is visible in ``LEVEL`` and ``PACKETS`` only
+once its last word is stored. A response that does not fit in the free space
+is dropped whole and sets ``OVERFLOW``, and the responses already stored are
+kept. The mailbox never stalls the response path. Reading ``MBX_OUT_DATA``
+returns the next stored word, in arrival order, and a read with ``LEVEL`` zero
+returns zero with an error. You find the end of each response from its
+header.
