@@ -21,6 +21,16 @@ include tools/tools.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(GROUND_TOP) -f $(GROUND_F)
 
+# Synthesis at the ASAP7 slow corner (SS, RVT). Every RAM wrapper holds more
+# than 4,096 bits and becomes a macro in layout, so it is a black box here.
+# FLOW_HOME is the OpenROAD-flow-scripts folder that holds the ASAP7 platform.
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_BLACKBOXES := cpn_ram_1r1w cpn_ram_1p
+
 .PHONY: help lint lint-verilator lint-slang elab test mutants mutants-check model synth
 
 help:
@@ -44,6 +54,16 @@ lint-slang: | $(LOGS)
 elab: | $(LOGS)
 	@echo "Elaboration check of the ground build"
 	$(call elab_check,$(GROUND_TOP),$(GROUND_F)) 2>&1 | tee $(LOGS)/elab.log
+
+# Synthesize the ground top, then refuse latches and merged voted copies
+synth: | $(LOGS)
+	@echo "Synthesis of $(GROUND_TOP) at the slow corner"
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_script,$(GROUND_TOP),$(GROUND_F),syn/$(GROUND_TOP).sdc,$(SYNTH_DIR),$(SYNTH_LIBS),$(SYNTH_BLACKBOXES)) \
+	  2>&1 | tee $(LOGS)/synth.log
+	python3 syn/check_netlist.py --netlist $(SYNTH_DIR)/netlist.v --liberty $(SYNTH_LIBS) \
+	  --removed $(SYNTH_DIR)/removed.txt --report $(SYNTH_DIR)/voted.txt 2>&1 | tee $(LOGS)/synth-check.log
+	@cat $(SYNTH_DIR)/timing.txt
 
 # Run every unit and top-level test
 test: | $(LOGS)
