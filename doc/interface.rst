@@ -1236,7 +1236,7 @@ When a packet waits
 The unit holds the dispatcher at the first word of an MBIST packet, so the
 packets behind it wait too, until all of the following hold:
 
-* ``repair_ready`` is high,
+* ``repair_ready`` was already high in the cycle before,
 * with ``load`` set, every engine and every analyzer is idle, so the program
   never changes under a running engine,
 * without ``load``, every engine the packet starts is idle, and the other
@@ -1301,7 +1301,8 @@ Word  Bits    Field           Meaning
 0     5       repaired        Copied from the command (zero in serial mode)
 0     6       apply           Copied from the command (zero in parallel mode)
 0     7       last            Last packet of this engine's run
-0     16:8    macro           Serial: the macro reported. Parallel: zero
+0     16:8    macro           Serial: global index 32e + k of the macro
+                              reported. Parallel, and with no macro: zero
 0     17      analyzed        Serial: the packet carries an analysis
 0     18      repairable      Serial: the macro is repairable (also when it
                               has no fail)
@@ -1311,10 +1312,11 @@ Word  Bits    Field           Meaning
 1     31:0    fail            Bit k: macro 32e + k failed. Parallel: every
                               selected macro. Serial: only the macro
                               reported
-2     31:0    repair_lo       Repair word bits 31:0 of a repairable macro,
-                              else zero
-3     31:0    repair_hi       Repair word bits 63:32 of a repairable macro,
-                              else zero
+2     31:0    repair_lo       Serial: repair word bits 31:0 of a
+                              repairable macro. Zero for an unrepairable
+                              macro, in parallel mode and with no macro
+3     31:0    repair_hi       Serial: repair word bits 63:32, zero in the
+                              same cases as ``repair_lo``
 ===== ======= =============== =============================================
 
 MBIST_RESULT packets go to the destination in register ``CTRL``. Packets of
@@ -1356,14 +1358,23 @@ fail in this IO), plus per spare a count and an unusable flag, and a bit for
 every crossing of a spare row and a spare column. The rules applied as each
 report arrives are:
 
-* A logical row with more than S_c failing logical IOs is a must-repair
-  row. Its further logical IOs are not recorded.
-* A logical IO with more than S_r failing logical rows is a must-repair IO.
-  A report in a new row whose logical IOs are all must-repair IOs, counting
-  those that become so with this report, and which fails no spare column,
-  creates no row entry.
-* A spare column failing in more than S_r logical rows, and a spare row
-  failing in more than S_c logical IOs, is unusable.
+* A logical row becomes a must-repair row when the logical IOs recorded in
+  its entry and those of the report are more than S_c. The report that makes
+  it one and every later report in it record no logical IO.
+* A logical IO recorded in more than S_r logical rows is a must-repair IO,
+  and a spare column failing in more than S_r logical rows is unusable. A
+  must-repair IO or unusable spare column counts no further rows.
+* A report in a logical row without an entry creates one only when the row
+  is a must-repair row, when one of its logical IOs is not a must-repair IO,
+  or when one of its failing spare columns is still usable, in each case
+  after this report is counted. An unusable spare column therefore holds at
+  most S_r row entries, and they stay in the table.
+* A spare row failing in more than S_c logical IOs is unusable. A report in
+  a spare row is judged as a whole. If its logical IOs, with those already
+  recorded for the spare row, are more than S_c, the spare row becomes
+  unusable and none of them is recorded. Otherwise they are all recorded in
+  the IO table. A report in an unusable spare row records only the spare
+  columns it fails in.
 * A report that needs a row or IO entry when its table is full marks the
   table as overflowed.
 
@@ -1802,3 +1813,29 @@ kept. The mailbox never stalls the response path. Reading ``MBX_OUT_DATA``
 returns the next stored word, in arrival order, and a read with ``LEVEL`` zero
 returns zero with an error. You find the end of each response from its
 header.
+
+Voted registers
+---------------
+
+Every node configuration and every repair register is held in three copies.
+Each copy reloads from the majority of the three on every clock unless the
+register is written, and a write loads all three in one cycle. An upset of one
+copy is therefore corrected on the next rising edge of ``clk``, and the voted
+value, which drives the node logic and the macro steering, does not change.
+
+A testbench injects an upset by forcing one copy for part of a cycle, or by
+depositing a value into it, at the hierarchical paths below (from
+``cpn_top_ground``). Each copy is a packed value of the type given.
+
+================================================================ ===================== ==============================
+Path of the copies (``copy_a``, ``copy_b``, ``copy_c``)          Type                  Contents
+================================================================ ===================== ==============================
+``u_core.u_scan_net.g_node[k].u_node.u_cfg``                     ``cpn_node_cfg_t``    Configuration of node k
+``u_core.u_scan_net.u_root.u_geometry``                          root geometry         F, P and derived sizes
+``u_core.g_wrap[m].u_wrap.u_word_reg``                           ``cpn_repair_word_t`` Repair word of macro m
+``u_core.g_wrap[m].u_wrap.u_modified_reg``                       1 bit                 Modified flag of macro m
+``u_core.g_wrap[m].u_wrap.u_state_reg``                          8 bits                Spare pending and aged bits
+================================================================ ===================== ==============================
+
+The ``disagree`` output of each register is high while its copies differ, and
+it must be low again one cycle after an upset.

@@ -75,6 +75,7 @@ module cpn_mbist
   logic                                   all_idle;
   logic                                   head_can_go;
   logic                                   beat_taken;
+  logic                                   repair_ready_q;
 
   // Program store
   cpn_march_elem_t                        march             [MARCH_ELEMS];
@@ -143,7 +144,10 @@ module cpn_mbist
     end
   end
 
-  assign head_can_go = repair_ready && !ack_pending &&
+  // The head waits on repair_ready a cycle late, which keeps the port off the
+  // path into pkt_ready and the command flops. It rises once after rst_n, so
+  // the only change is a head taken one cycle after the rise.
+  assign head_can_go = repair_ready_q && !ack_pending &&
       (head.load ? all_idle : (head_engines & engines_busy) == '0);
   assign pkt_ready = (parse_state == P_HEAD) ? head_can_go : 1'b1;
   assign beat_taken = pkt_valid && pkt_ready;
@@ -161,11 +165,13 @@ module cpn_mbist
       march_length <= '0;
       start <= '0;
       start_cmd <= '0;
+      repair_ready_q <= 1'b0;
       ack_pending <= 1'b0;
       ack <= '0;
       for (int j = 0; j < MARCH_ELEMS; j++) march[j] <= '0;
     end else begin
       start <= '0;
+      repair_ready_q <= repair_ready;
       if (ack_valid && ack_ready) ack_pending <= 1'b0;
 
       if (beat_taken) begin
@@ -422,6 +428,8 @@ module cpn_mbist
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_taken && parse_state == P_HEAD |-> repair_ready)
   else $error("cpn_mbist: packet taken before the boot load ended");
+  assert property (@(posedge clk) disable iff (!rst_n) repair_ready_q |-> repair_ready)
+  else $error("cpn_mbist: repair_ready fell without a reset");
   assert property (@(posedge clk) disable iff (!rst_n) rb_valid |-> rb_req.src == RB_SRC_BIRA)
   else $error("cpn_mbist: repair write from the wrong source");
   assert property (@(posedge clk) disable iff (!rst_n) rb_rsp_valid && rb_rsp.src == RB_SRC_BIRA |->
