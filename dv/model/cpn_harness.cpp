@@ -1,0 +1,1004 @@
+// Top-level test harness
+
+#include "cpn_harness.h"
+
+#include <arpa/inet.h>
+#include <fcntl.h>
+#include <netinet/in.h>
+#include <sys/socket.h>
+#include <ucontext.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+
+#include "cpn_dpi.h"
+#include "cpn_link_model.h"
+#include "cpn_rs.h"
+#include "cpn_scan_model.h"
+#include "cpn_tap.h"
+
+namespace cpn {
+
+namespace {
+
+struct TestAbort {};
+
+std::map<std::string, TestFn>& registry() {
+  static std::map<std::string, TestFn> tests;
+  return tests;
+}
+
+constexpr size_t COROUTINE_STACK = 64u << 20;
+constexpr uint32_t CTRL_ADDRESS = 0x04;
+constexpr uint32_t PORT_CTRL_ADDRESS = 0x10;
+constexpr int RESET_QUIET_CYCLES = 2;
+
+}  // namespace
+
+TestRegistration::TestRegistration(const char* name, TestFn function) {
+  registry()[name] = function;
+}
+
+TestFn find_test(const std::string& name) {
+  auto it = registry().find(name);
+  return it == registry().end() ? nullptr : it->second;
+}
+
+Harness& harness() {
+  static Harness instance;
+  return instance;
+}
+
+struct Harness::Bitbang {
+  int listen_fd = -1;
+  int fd = -1;
+  std::string buffer;
+  bool tck = false;
+  bool tms = true;
+  bool tdi = false;
+  bool trst_asserted = false;
+
+  ~Bitbang() {
+    if (fd >= 0) close(fd);
+    if (listen_fd >= 0) close(listen_fd);
+  }
+};
+
+struct Harness::Coroutine {
+  ucontext_t main_context;
+  ucontext_t test_context;
+  std::vector<char> stack;
+  bool started = false;
+};
+
+static void coroutine_entry() { harness().run_test_body(); }
+
+Harness::Harness() : sender_(*this) {}
+Harness::~Harness() = default;
+
+// ---------------------------------------------------------------------------
+// Run control
+// ---------------------------------------------------------------------------
+
+uint64_t Harness::random(uint64_t bound) { return bound ? rng_() % bound : 0; }
+
+bool Harness::chance(double probability) {
+  if (probability >= 1.0) return true;
+  if (probability <= 0.0) return false;
+  return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < probability;
+}
+
+void Harness::dpi_start(const std::string& test, uint32_t seed) {
+  test_name_ = test;
+  seed_ = seed;
+  rng_.seed(seed * 0x9E3779B97F4A7C15ull + 1);
+  repair_words_.assign(cfg_.num_macros, 0);
+  tap_ = std::make_unique<TapDriver>();
+  scan_ = std::make_unique<ScanBench>(cfg_.num_nodes, cfg_.bus_width, cfg_.channels,
+                                      cfg_.log_depth,
+                                      [this](const std::string& message) { fail("%s", message.c_str()); });
+  link_ = std::make_unique<LinkModel>(
+      [this](const Packet& packet) { return apply(packet); },
+      [this](const std::string& message) { fail("%s", message.c_str()); });
+  coroutine_ = std::make_unique<Coroutine>();
+  coroutine_->stack.resize(COROUTINE_STACK);
+  getcontext(&coroutine_->test_context);
+  coroutine_->test_context.uc_stack.ss_sp = coroutine_->stack.data();
+  coroutine_->test_context.uc_stack.ss_size = coroutine_->stack.size();
+  coroutine_->test_context.uc_link = &coroutine_->main_context;
+  makecontext(&coroutine_->test_context, coroutine_entry, 0);
+  printf("Test %s, seed %u, configuration %d: %d nodes, B = %d, %d channels, log depth %d, %d "
+         "macros\n",
+         test.c_str(), seed, cfg_.cfg_sel, cfg_.num_nodes, cfg_.bus_width, cfg_.channels,
+         cfg_.log_depth, cfg_.num_macros);
+  fflush(stdout);
+}
+
+void Harness::yield() { swapcontext(&coroutine_->test_context, &coroutine_->main_context); }
+
+void Harness::run_test_body() {
+  try {
+    // Take the DUT out of reset and the TAP to Run-Test/Idle
+    rst_n_ = false;
+    cycles(8);
+    rst_n_ = true;
+    cycles(RESET_QUIET_CYCLES + 1);
+    tap_->reset_to_idle();
+    TestFn function = find_test(test_name_);
+    function(*this);
+
+    // Let everything in flight finish, then check that nothing is left over
+    wait_until([this] { return ingress_idle() && link_->outstanding() == 0 && scan_->idle(); },
+               drain_cycles_, "the end of all expected responses and scan activity");
+  } catch (const TestAbort&) {
+  }
+  body_done_ = true;
+}
+
+void Harness::cycles(uint64_t count) {
+  uint64_t target = cycle_ + count;
+  wait_done_ = [this, target] { return cycle_ >= target; };
+  wait_deadline_ = target + 1;
+  yield();
+}
+
+bool Harness::wait_until(const std::function<bool()>& done, uint64_t max_cycles, const char* what) {
+  if (done()) return true;
+  wait_done_ = done;
+  wait_deadline_ = cycle_ + max_cycles;
+  wait_timed_out_ = false;
+  yield();
+  if (wait_timed_out_) {
+    fail("timeout after %lu cycles waiting for %s", static_cast<unsigned long>(max_cycles), what);
+    if (link_->outstanding()) info("model still expects: %s", link_->outstanding_text().c_str());
+    if (!scan_->idle()) info("scan model still expects: %s", scan_->pending_text().c_str());
+    return false;
+  }
+  return true;
+}
+
+void Harness::info(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  printf("[%8lu] ", static_cast<unsigned long>(cycle_));
+  vprintf(format, args);
+  printf("\n");
+  va_end(args);
+  fflush(stdout);
+}
+
+bool Harness::check(bool ok, const char* format, ...) {
+  if (ok) return true;
+  ++failures_;
+  if (failures_ <= 40) {
+    va_list args;
+    va_start(args, format);
+    printf("[%8lu] ERROR: ", static_cast<unsigned long>(cycle_));
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
+    fflush(stdout);
+  }
+  return false;
+}
+
+void Harness::fail(const char* format, ...) {
+  ++failures_;
+  if (failures_ > 40) return;
+  va_list args;
+  va_start(args, format);
+  printf("[%8lu] ERROR: ", static_cast<unsigned long>(cycle_));
+  vprintf(format, args);
+  printf("\n");
+  va_end(args);
+  fflush(stdout);
+}
+
+void Harness::abort_test(const char* reason) {
+  fail("test aborted: %s", reason);
+  throw TestAbort();
+}
+
+void Harness::measure(const char* name, double value, double requirement) {
+  printf("%s: %.1f%% (requirement >= %.0f%%)\n", name, value, requirement);
+  fflush(stdout);
+  if (value < requirement) fail("%s %.1f%% is below its requirement of %.0f%%", name, value, requirement);
+}
+
+void Harness::end_run() {
+  if (finished_) return;
+  finished_ = true;
+  if (parser_.bad_headers())
+    fail("%d egress words failed the header check", parser_.bad_headers());
+  if (egress_valid_drops_)
+    info("note: tp_out_valid fell or tp_out_data changed %lu times before its word was taken",
+         static_cast<unsigned long>(egress_valid_drops_));
+  printf("%s %s%s%s\n", failures_ ? "FAIL" : "PASS", test_name_.c_str(), tag_.empty() ? "" : ".",
+         tag_.c_str());
+  fflush(stdout);
+}
+
+int Harness::dpi_finish() { return failures_ ? 1 : 0; }
+
+// ---------------------------------------------------------------------------
+// Resets
+// ---------------------------------------------------------------------------
+
+void Harness::set_rst_n(bool level) { rst_n_ = level; }
+
+void Harness::reset(int low_cycles) {
+  rst_n_ = false;
+  cycles(low_cycles);
+  rst_n_ = true;
+  cycles(RESET_QUIET_CYCLES + 1);
+}
+
+void Harness::set_trst_n(bool level) { trst_n_ = level; }
+
+void Harness::trst_pulse(int half_periods) {
+  trst_n_ = false;
+  trst_pulse_left_ = half_periods;
+  tap_->clear();
+  wait_until([this] { return trst_pulse_left_ == 0; }, 100000, "the TRST_N pulse");
+  trst_n_ = true;
+  tap_ir_ = TAP_IR_IDCODE;
+}
+
+void Harness::set_tck_running(bool running) { tap_->set_running(running); }
+
+// Model state that rst_n clears
+void Harness::on_reset_asserted() {
+  link_->reset();
+  scan_->reset();
+  parser_.reset();
+  response_seq_ = 0;
+  in_queue_.clear();
+  in_valid_ = false;
+  net_owner_mailbox_ = false;
+  port_abort_ = false;
+  sender_.restart(0);
+  resp_rs_ = false;
+  resp_t_ = 16;
+  reset_quiet_ = RESET_QUIET_CYCLES;
+}
+
+// ---------------------------------------------------------------------------
+// Ingress
+// ---------------------------------------------------------------------------
+
+std::vector<uint32_t> Harness::build_words(const TxPacket& packet, TxRecord& record) {
+  if (!packet.raw_words.empty()) return packet.raw_words;
+
+  Header header;
+  header.type = packet.type;
+  header.rs = packet.rs;
+  header.t = packet.t;
+  header.ack_req = packet.ack_req;
+  header.length = packet.length_field ? *packet.length_field : packet.payload.size();
+  header.seq = ((packet.seq ? *packet.seq : 0) + packet.seq_error) & 0xFFFF;
+  if (packet.reserved0) header.reserved0 = *packet.reserved0;
+  uint32_t header_words[2];
+  encode_header(header, header_words);
+  record.header = header;
+
+  // Build the body, corrupt it and frame it
+  std::vector<uint32_t> body = packet.payload;
+  body.push_back(packet_crc32(header_words, packet.payload));
+  for (int bit : packet.flip_body_bits) body[bit / 32] ^= 1u << (bit % 32);
+  std::vector<uint32_t> framed;
+  if (packet.rs) {
+    framed = rs_frame_body(body, packet.t);
+    const int data = rs_data_words(packet.t);
+    const int parity = rs_parity_words(packet.t);
+    const int codewords = (static_cast<int>(body.size()) + data - 1) / data;
+    size_t position = 0;
+    for (int cw = 0; cw < codewords; ++cw) {
+      int words = std::min(data, static_cast<int>(body.size()) - cw * data);
+      int symbols = 4 * words + 2 * packet.t;
+      int errors = cw < static_cast<int>(packet.rs_errors_in_codeword.size())
+                       ? packet.rs_errors_in_codeword[cw]
+                       : packet.rs_errors_per_codeword;
+      // Pick distinct symbols of the codeword, padding excluded
+      std::vector<int> chosen;
+      while (static_cast<int>(chosen.size()) < std::min(errors, symbols)) {
+        int symbol = static_cast<int>(random(symbols));
+        if (std::find(chosen.begin(), chosen.end(), symbol) == chosen.end()) chosen.push_back(symbol);
+      }
+      for (int symbol : chosen) {
+        uint32_t value = 1 + static_cast<uint32_t>(random(255));
+        framed[position + symbol / 4] ^= value << (8 * (symbol % 4));
+      }
+      position += words + parity;
+    }
+  } else {
+    framed = body;
+  }
+  for (int bit : packet.flip_port_bits) framed[bit / 32] ^= 1u << (bit % 32);
+
+  for (int bit : packet.flip_header_bits) header_words[bit >= 32 ? 0 : 1] ^= 1u << (bit % 32);
+  std::vector<uint32_t> words = {header_words[0], header_words[1]};
+  words.insert(words.end(), framed.begin(), framed.end());
+  if (packet.truncate_words >= 0 && packet.truncate_words < static_cast<int>(words.size()))
+    words.resize(packet.truncate_words);
+  return words;
+}
+
+int Harness::send(const TxPacket& packet) {
+  TxRecord record;
+  record.id = static_cast<int>(records_.size());
+  record.packet = packet;
+  record.packet.payload.clear();
+  record.words = build_words(packet, record);
+  record.header_good = record.words.size() >= 2 && header_ok(record.words.data());
+  for (size_t i = 0; i < record.words.size(); ++i)
+    in_queue_.push_back({record.words[i], record.id, i + 1 == record.words.size()});
+  records_.push_back(std::move(record));
+  records_.back().words.clear();
+  records_.back().words.shrink_to_fit();
+  return records_.back().id;
+}
+
+void Harness::send_words(const std::vector<uint32_t>& words) {
+  for (size_t i = 0; i < words.size(); ++i) in_queue_.push_back({words[i], -1, false});
+}
+
+bool Harness::ingress_idle() const { return in_queue_.empty() && !in_valid_; }
+
+bool Harness::wait_ingress_idle(uint64_t max_cycles) {
+  return wait_until([this] { return ingress_idle(); }, max_cycles, "the ingress queue to empty");
+}
+
+// ---------------------------------------------------------------------------
+// Egress
+// ---------------------------------------------------------------------------
+
+void Harness::on_response(const RxPacket& packet) {
+  const Header& header = packet.header;
+  check(packet.crc_good, "response %s has a bad CRC-32", packet.describe().c_str());
+  check(packet.rs_good && packet.rs_corrected == 0, "response %s has RS errors",
+        packet.describe().c_str());
+  check(!header.ack_req, "response %s has ack_req set", packet.describe().c_str());
+  if (resync_response_seq_) {
+    if (header.seq != response_seq_)
+      info("response numbers resume at %u after %u", header.seq, response_seq_);
+    response_seq_ = header.seq;
+    resync_response_seq_ = false;
+  }
+  check(header.seq == response_seq_, "response %s carries response sequence number %u, expected %u",
+        packet.describe().c_str(), header.seq, response_seq_);
+  response_seq_ = (header.seq + 1) & 0xFFFF;
+  check(header.rs == resp_rs_ && (!header.rs || header.t == resp_t_),
+        "response %s: RS %d t %d, register CTRL sets RS %d t %d", packet.describe().c_str(),
+        header.rs, header.t, resp_rs_, resp_t_);
+  check(header.length <= static_cast<uint32_t>(MAX_PAYLOAD_WORDS), "response too long");
+
+  switch (header.type) {
+    case PKT_ACK:
+    case PKT_STATUS:
+      link_->on_response(packet);
+      break;
+    case PKT_ERROR: {
+      link_->on_response(packet);
+      ErrorInfo error = decode_error(packet);
+      sender_.on_error(error);
+      break;
+    }
+    case PKT_FAIL_LOG:
+      scan_->on_fail_log(packet.payload, MAX_PAYLOAD_WORDS);
+      break;
+    case PKT_MBIST_RESULT:
+      break;
+    default:
+      fail("egress packet of type %s (0x%x)", type_name(header.type), header.type);
+  }
+  responses_.push_back(packet);
+  if (responses_.size() > 20000) responses_.pop_front();
+}
+
+std::optional<RxPacket> Harness::wait_response(const std::function<bool(const RxPacket&)>& match,
+                                               uint64_t max_cycles, const char* what) {
+  std::optional<RxPacket> found;
+  auto look = [&]() {
+    for (auto it = responses_.begin(); it != responses_.end(); ++it) {
+      if (match(*it)) {
+        found = *it;
+        responses_.erase(it);
+        return true;
+      }
+    }
+    return false;
+  };
+  wait_until(look, max_cycles, what);
+  return found;
+}
+
+std::optional<ErrorInfo> Harness::wait_error(uint64_t max_cycles) {
+  auto packet = wait_response([](const RxPacket& p) { return p.header.type == PKT_ERROR; },
+                              max_cycles, "an ERROR response");
+  if (!packet) return std::nullopt;
+  return decode_error(*packet);
+}
+
+std::optional<AckInfo> Harness::wait_ack(uint32_t seq, uint64_t max_cycles) {
+  auto packet = wait_response(
+      [seq](const RxPacket& p) { return p.header.type == PKT_ACK && decode_ack(p).seq == seq; },
+      max_cycles, "an ACK");
+  if (!packet) return std::nullopt;
+  return decode_ack(*packet);
+}
+
+std::optional<std::vector<uint32_t>> Harness::request_status(uint64_t max_cycles) {
+  TxPacket control;
+  control.type = PKT_CONTROL;
+  control.payload = {1};
+  sender_.queue(control);
+  auto packet = wait_response([](const RxPacket& p) { return p.header.type == PKT_STATUS; },
+                              max_cycles, "a STATUS response");
+  if (!packet) return std::nullopt;
+  return packet->payload;
+}
+
+void Harness::on_repair_word(std::function<void(int, uint64_t, uint64_t)> hook) {
+  repair_hook_ = std::move(hook);
+}
+
+// ---------------------------------------------------------------------------
+// Unit outcomes of accepted packets
+// ---------------------------------------------------------------------------
+
+Application Harness::apply(const Packet& packet) {
+  auto custom = appliers_.find(packet.header.type);
+  if (custom != appliers_.end()) return custom->second(packet);
+
+  Application outcome;
+  outcome.ack = packet.header.ack_req;
+  switch (packet.header.type) {
+    case PKT_STREAM:
+      if (net_owner_mailbox_ || !scan_->accept_stream(packet.payload)) outcome.cause = CAUSE_REFUSED;
+      break;
+    case PKT_CONFIG:
+      if (net_owner_mailbox_ || !scan_->accept_config(packet.payload)) outcome.cause = CAUSE_REFUSED;
+      break;
+    case PKT_CONTROL: {
+      uint32_t word = packet.payload.empty() ? 0 : packet.payload[0];
+      if (word & 1) {
+        outcome.status = true;
+        uint64_t sticky = scan_->sticky();
+        outcome.status_words = {static_cast<uint32_t>(sticky), static_cast<uint32_t>(sticky >> 32)};
+        uint32_t low = link_->expected_seq();
+        outcome.verify = [this, low](const std::vector<uint32_t>& words) -> std::string {
+          // Packets accepted after this one may be counted too
+          uint32_t port = words[3] & 0xFFFF;
+          uint32_t ahead = (port - low) & 0xFFFF;
+          uint32_t limit = (link_->expected_seq() - low) & 0xFFFF;
+          char text[160];
+          if (ahead > limit) {
+            snprintf(text, sizeof text, "port expected number %u outside %u to %u", port, low,
+                     link_->expected_seq());
+            return text;
+          }
+          if (!((words[2] >> 3) & 1)) return "STATUS.NET_DRAINED clear in a status taken after the drain";
+          return "";
+        };
+      }
+      if (word & 2) scan_->clear_sticky();
+      break;
+    }
+    case PKT_REPAIR: {
+      for (size_t e = 0; e + 2 < packet.payload.size(); e += 3) {
+        uint32_t macro = packet.payload[e] & 0x1FF;
+        if (macro < static_cast<uint32_t>(cfg_.num_macros))
+          ++outcome.written;
+        else
+          ++outcome.skipped;
+      }
+      if (outcome.skipped) outcome.ack = true;
+      break;
+    }
+    default:
+      break;
+  }
+  return outcome;
+}
+
+void Harness::set_applier(int type, std::function<Application(const Packet&)> applier) {
+  appliers_[type] = std::move(applier);
+}
+
+// ---------------------------------------------------------------------------
+// TAP and registers
+// ---------------------------------------------------------------------------
+
+TapDriver& Harness::tap() { return *tap_; }
+ScanBench& Harness::scan() { return *scan_; }
+LinkModel& Harness::link() { return *link_; }
+
+bool Harness::tap_wait() {
+  return wait_until([this] { return tap_->idle(); }, 2000000, "the TAP sequence");
+}
+
+uint32_t Harness::tap_idcode() {
+  tap_->shift_ir(TAP_IR_IDCODE, TAP_IR_BITS);
+  tap_->shift_dr(TapDriver::to_bits(0, 32));
+  tap_wait();
+  std::vector<bool> samples = tap_->take_samples();
+  tap_ir_ = TAP_IR_IDCODE;
+  return static_cast<uint32_t>(TapDriver::from_bits(samples, TAP_IR_BITS, 32));
+}
+
+RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
+  // Follow PORT_CTRL.ABORT ahead of the write, because its effects can show before the
+  // result comes back through the TAP
+  if (write && (address & 0xFFC) == PORT_CTRL_ADDRESS) {
+    bool abort = data & 1;
+    if (abort && !port_abort_) link_->abort_packet();
+    if (!abort && port_abort_) link_->abort_cleared();
+    port_abort_ = abort;
+  }
+
+  if (tap_ir_ != TAP_IR_REG_ACCESS) {
+    tap_->shift_ir(TAP_IR_REG_ACCESS, TAP_IR_BITS);
+    tap_ir_ = TAP_IR_REG_ACCESS;
+  }
+  uint64_t request = data | (static_cast<uint64_t>(address & 0xFFF) << 32) |
+                     (static_cast<uint64_t>(write) << 44) | (1ull << 45);
+  tap_->shift_dr(TapDriver::to_bits(request, TAP_REG_ACCESS_BITS));
+  tap_->run_idle(4);
+  tap_wait();
+  tap_->take_samples();
+
+  // Poll for the result
+  RegResult result;
+  for (int attempt = 0; attempt < 50; ++attempt) {
+    tap_->shift_dr(TapDriver::to_bits(0, TAP_REG_ACCESS_BITS));
+    tap_->run_idle(2);
+    tap_wait();
+    std::vector<bool> samples = tap_->take_samples();
+    uint64_t value = TapDriver::from_bits(samples, 0, TAP_REG_ACCESS_BITS);
+    result.data = static_cast<uint32_t>(value);
+    result.done = (value >> 32) & 1;
+    result.error = (value >> 33) & 1;
+    result.lost = (value >> 34) & 1;
+    result.zero_bits = value >> 35;
+    if (result.done) break;
+  }
+  check(result.done, "no REG_ACCESS result for %s of address 0x%03x", write ? "write" : "read",
+        address);
+  check(result.zero_bits == 0, "REG_ACCESS result bits 45:35 not zero");
+  check(!write || result.data == 0 || !result.done, "REG_ACCESS write result carries data");
+  if (write && !result.error && (address & 0xFFC) == CTRL_ADDRESS) {
+    resp_rs_ = data & 1;
+    resp_t_ = (data >> 4) & 0x1F;
+    bool owner = (data >> 13) & 1;
+    if (owner != net_owner_mailbox_) scan_->abort_pattern();
+    net_owner_mailbox_ = owner;
+  }
+
+  return result;
+}
+
+uint32_t Harness::reg_read(uint32_t address) {
+  RegResult result = reg_access(address, false, 0);
+  check(!result.error, "register read of 0x%03x answered with an error", address);
+  return result.data;
+}
+
+void Harness::reg_write(uint32_t address, uint32_t data) {
+  RegResult result = reg_access(address, true, data);
+  check(!result.error, "register write of 0x%03x answered with an error", address);
+}
+
+// ---------------------------------------------------------------------------
+// Sender
+// ---------------------------------------------------------------------------
+
+uint32_t Sender::queue(const TxPacket& packet) {
+  Entry entry;
+  entry.packet = packet;
+  entry.seq = packet.seq ? *packet.seq : next_seq() & 0xFFFF;
+  entries_.push_back(entry);
+  return entry.seq;
+}
+
+void Sender::restart(uint32_t seq) {
+  // Forget transmissions that have not started
+  auto& queue = harness_.in_queue_;
+  int presented = queue.empty() ? -2 : queue.front().record;
+  std::deque<Harness::PortWord> kept;
+  for (const auto& word : queue)
+    if (!owned_.count(word.record)) kept.push_back(word);
+  queue.swap(kept);
+  if (queue.empty() || queue.front().record != presented) harness_.in_valid_ = false;
+  entries_.clear();
+  record_entry_.clear();
+  base_seq_ = seq;
+  next_index_ = 0;
+  rewind_target_ = 0;
+  last_error_cycle_ = harness_.cycle();
+}
+
+bool Sender::all_sent() const {
+  if (next_index_ < entries_.size()) return false;
+  for (const auto& word : harness_.in_queue_)
+    if (owned_.count(word.record)) return false;
+  return true;
+}
+
+void Sender::tick() {
+  // Keep about one long packet queued ahead of the port
+  while (next_index_ < entries_.size() && harness_.in_queue_.size() < 1500) {
+    Entry& entry = entries_[next_index_];
+    TxPacket packet = entry.packet;
+    packet.seq = entry.seq;
+    if (entry.sends > 0) {
+      // Resend clean
+      packet.flip_header_bits.clear();
+      packet.flip_body_bits.clear();
+      packet.flip_port_bits.clear();
+      packet.rs_errors_per_codeword = 0;
+      packet.rs_errors_in_codeword.clear();
+      packet.truncate_words = -1;
+      packet.seq_error = 0;
+      packet.length_field.reset();
+      packet.reserved0.reset();
+    }
+    int id = harness_.send(packet);
+    owned_.insert(id);
+    record_entry_[id] = next_index_;
+    ++entry.sends;
+    ++next_index_;
+  }
+}
+
+void Sender::rewind_to(size_t index) {
+  // Drop queued transmissions of the sender that have not started
+  auto& queue = harness_.in_queue_;
+  int presented = harness_.in_valid_ && !queue.empty() ? queue.front().record : -2;
+  std::deque<Harness::PortWord> kept;
+  std::set<int> purged;
+  for (const auto& word : queue) {
+    bool started = word.record == presented ||
+                   (word.record >= 0 && harness_.records_[word.record].first_cycle != 0);
+    if (!owned_.count(word.record) || started)
+      kept.push_back(word);
+    else
+      purged.insert(word.record);
+  }
+  queue.swap(kept);
+
+  // A transmission that never started keeps its corruption for the next one
+  for (int record : purged) {
+    auto it = record_entry_.find(record);
+    if (it != record_entry_.end() && it->second < entries_.size() && entries_[it->second].sends > 0)
+      --entries_[it->second].sends;
+  }
+  next_index_ = index;
+  rewind_target_ = index;
+  ++rewinds_;
+}
+
+void Sender::on_error(const ErrorInfo& error) {
+  last_error_cycle_ = harness_.cycle();
+  if (error.cause == CAUSE_REFUSED || entries_.empty()) return;
+  size_t index = (error.expected - base_seq_) & 0xFFFF;
+  size_t failed = (error.seq - base_seq_) & 0xFFFF;
+  if (index >= next_index_ || index > entries_.size()) return;
+  bool fresh = index > rewind_target_ || failed == index || error.cause == CAUSE_HEADER;
+  if (!fresh && rewinds_ > 0) return;
+  harness_.info("sender: %s for seq %u, resending from %u", cause_name(error.cause), error.seq,
+                error.expected);
+  rewind_to(index);
+}
+
+bool Sender::flush(uint64_t max_cycles) {
+  uint64_t deadline = harness_.cycle() + max_cycles;
+  while (harness_.cycle() < deadline) {
+    if (!harness_.wait_until([this] { return all_sent(); }, deadline - harness_.cycle(),
+                             "the sender to send everything"))
+      return false;
+    // Wait for verdicts to settle
+    harness_.wait_until(
+        [this] { return harness_.cycle() > last_error_cycle_ + 400 && all_sent(); },
+        deadline - harness_.cycle(), "the verdicts to settle");
+    if (!all_sent()) continue;
+    size_t accepted = (harness_.link().expected_seq() - base_seq_) & 0xFFFF;
+    if (accepted >= entries_.size()) return true;
+    // Nothing told the sender of a loss at the tail: resend on the timer
+    harness_.info("sender: timer resend from index %zu", accepted);
+    rewind_to(accepted);
+    last_error_cycle_ = harness_.cycle();
+  }
+  harness_.fail("sender did not finish within %lu cycles", static_cast<unsigned long>(max_cycles));
+  return false;
+}
+
+// ---------------------------------------------------------------------------
+// DPI cycle
+// ---------------------------------------------------------------------------
+
+int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data, bool repair_ready,
+                       bool irq_unrepairable, bool irq_uncorrectable, bool irq_scrub_mismatch,
+                       bool* rst_n, bool* tp_in_valid, uint32_t* tp_in_data, bool* tp_out_ready,
+                       bool* func_traffic) {
+  in_ready_ = tp_in_ready;
+  repair_ready_ = repair_ready;
+  irq_unrepairable_ = irq_unrepairable;
+  irq_uncorrectable_ = irq_uncorrectable;
+  irq_scrub_mismatch_ = irq_scrub_mismatch;
+
+  // Ports must be closed in reset and for two cycles after it
+  bool quiet = !rst_n_driven_ || reset_quiet_ > 0;
+  if (quiet) {
+    check(!tp_in_ready, "tp_in_ready high during reset or within two cycles of its release");
+    check(!tp_out_valid, "tp_out_valid high during reset or within two cycles of its release");
+    check(!repair_ready && !irq_unrepairable && !irq_uncorrectable && !irq_scrub_mismatch,
+          "repair_ready or an interrupt high during reset or within two cycles of its release");
+  }
+  if (rst_n_driven_ && reset_quiet_ > 0) --reset_quiet_;
+
+  // Ingress transfer
+  if (in_valid_ && tp_in_ready) {
+    PortWord word = in_queue_.front();
+    in_queue_.pop_front();
+    ++in_words_taken_;
+    if (word.record >= 0) {
+      TxRecord& record = records_[word.record];
+      if (record.first_cycle == 0) record.first_cycle = cycle_;
+      if (word.last) record.last_cycle = cycle_;
+    }
+    if (!port_abort_) link_->on_port_word(word.data);
+    in_valid_ = false;
+  }
+  if (tp_in_ready) ++in_ready_cycles_;
+
+  // Egress transfer
+  if (tp_out_valid && out_ready_) {
+    ++out_words_;
+    if (parser_.push(tp_out_data, cycle_)) on_response(parser_.last());
+  }
+  // A word offered and not taken in the cycle before should still be offered
+  if (out_valid_prev_ && (!tp_out_valid || tp_out_data != out_data_prev_)) ++egress_valid_drops_;
+  out_valid_prev_ = tp_out_valid && !out_ready_;
+  out_data_prev_ = tp_out_data;
+
+  sender_.tick();
+  for (auto& hook : cycle_hooks_) hook();
+
+  // Resume the test once its wait has ended
+  if (!body_done_) {
+    bool resume = false;
+    if (!coroutine_->started) {
+      coroutine_->started = true;
+      resume = true;
+    } else if (wait_done_ && wait_done_()) {
+      resume = true;
+    } else if (cycle_ >= wait_deadline_) {
+      wait_timed_out_ = true;
+      resume = true;
+    }
+    if (resume) {
+      wait_done_ = nullptr;
+      swapcontext(&coroutine_->main_context, &coroutine_->test_context);
+      sender_.tick();
+    }
+  }
+  if (cycle_ >= watchdog_ && !body_done_) {
+    fail("watchdog: test still running after %lu cycles", static_cast<unsigned long>(watchdog_));
+    end_run();
+    return 1;
+  }
+  if (body_done_) {
+    end_run();
+    return 1;
+  }
+
+  // Drive the pins for the next cycle
+  if (rst_n_driven_ && !rst_n_) on_reset_asserted();
+  if (!rst_n_driven_ && rst_n_) reset_quiet_ = RESET_QUIET_CYCLES;
+  rst_n_driven_ = rst_n_;
+  if (!in_valid_ && !in_queue_.empty() && chance(in_valid_probability_)) in_valid_ = true;
+  if (in_valid_) in_data_ = in_queue_.front().data;
+  *rst_n = rst_n_;
+  *tp_in_valid = in_valid_;
+  *tp_in_data = in_data_;
+  out_ready_ = chance(out_ready_probability_);
+  *tp_out_ready = out_ready_;
+  *func_traffic = func_traffic_;
+  ++cycle_;
+  return 0;
+}
+
+int Harness::start_bitbang() {
+  auto server = std::make_unique<Bitbang>();
+  server->listen_fd = socket(AF_INET, SOCK_STREAM, 0);
+  if (server->listen_fd < 0) return 0;
+  sockaddr_in address{};
+  address.sin_family = AF_INET;
+  address.sin_addr.s_addr = htonl(INADDR_LOOPBACK);
+  address.sin_port = 0;
+  socklen_t length = sizeof address;
+  if (bind(server->listen_fd, reinterpret_cast<sockaddr*>(&address), sizeof address) != 0 ||
+      listen(server->listen_fd, 1) != 0 ||
+      getsockname(server->listen_fd, reinterpret_cast<sockaddr*>(&address), &length) != 0)
+    return 0;
+  fcntl(server->listen_fd, F_SETFL, O_NONBLOCK);
+  bitbang_ = std::move(server);
+  return ntohs(address.sin_port);
+}
+
+void Harness::stop_bitbang() { bitbang_.reset(); }
+
+void Harness::dpi_tck(bool tck_now, bool tdo, bool tdo_en, bool* tck, bool* trst_n, bool* tms,
+                      bool* tdi) {
+  (void)tdo_en;
+  if (bitbang_) {
+    Bitbang& server = *bitbang_;
+    if (server.fd < 0) {
+      server.fd = accept(server.listen_fd, nullptr, nullptr);
+      if (server.fd >= 0) fcntl(server.fd, F_SETFL, O_NONBLOCK);
+    }
+    if (server.fd >= 0) {
+      char chunk[4096];
+      ssize_t got = recv(server.fd, chunk, sizeof chunk, 0);
+      if (got > 0) server.buffer.append(chunk, static_cast<size_t>(got));
+      // Answer reads, then apply at most one pin write per half period
+      size_t used = 0;
+      while (used < server.buffer.size()) {
+        char command = server.buffer[used++];
+        if (command == 'R') {
+          char level = tdo ? '1' : '0';
+          if (::send(server.fd, &level, 1, MSG_NOSIGNAL) != 1) fail("remote_bitbang: send failed");
+        } else if (command >= '0' && command <= '7') {
+          int value = command - '0';
+          server.tck = value & 4;
+          server.tms = value & 2;
+          server.tdi = value & 1;
+          break;
+        } else if (command >= 'r' && command <= 'u') {
+          server.trst_asserted = command == 't' || command == 'u';
+        } else if (command == 'Q') {
+          close(server.fd);
+          server.fd = -2;
+          break;
+        }
+      }
+      server.buffer.erase(0, used);
+    }
+    *tck = server.tck;
+    *tms = server.tms;
+    *tdi = server.tdi;
+    *trst_n = !server.trst_asserted;
+    return;
+  }
+  if (trst_pulse_left_ > 0) --trst_pulse_left_;
+  if (!trst_released_) {
+    // Hold TRST_N low for the first few half periods
+    if (++trst_startup_ >= 4) {
+      trst_released_ = true;
+      trst_n_ = true;
+    }
+  }
+  tap_->half_period(tck_now, tdo, tck, tms, tdi);
+  *trst_n = trst_n_;
+}
+
+void Harness::dpi_scan(int node, uint32_t scan_in, bool shift, bool capture, uint32_t scan_ce,
+                       uint32_t* scan_out) {
+  *scan_out = scan_->pins(node, scan_in, shift, capture, scan_ce, cycle_);
+}
+
+void Harness::dpi_func(int macro, const uint32_t* rdata, bool bist_active, uint32_t* req,
+                       uint32_t* ecc) {
+  for (int i = 0; i < 5; ++i) req[i] = 0;
+  ecc[0] = 0;
+  if (func_hook_) func_hook_(macro, rdata, bist_active, req, ecc);
+}
+
+void Harness::dpi_repair_word(int macro, uint64_t word) {
+  if (macro < 0 || macro >= static_cast<int>(repair_words_.size())) return;
+  uint64_t before = repair_words_[macro];
+  repair_words_[macro] = word;
+  if (repair_hook_) repair_hook_(macro, before, word);
+}
+
+}  // namespace cpn
+
+// ---------------------------------------------------------------------------
+// DPI entry points
+// ---------------------------------------------------------------------------
+
+using cpn::harness;
+
+extern "C" {
+
+void cpn_tb_config(int cfg_sel, int build, int num_nodes, int bus_width, int channels,
+                   int log_depth, int num_macros, int idcode) {
+  cpn::TbConfig& cfg = harness().cfg_mut();
+  cfg.cfg_sel = cfg_sel;
+  cfg.build = build;
+  cfg.num_nodes = num_nodes;
+  cfg.bus_width = bus_width;
+  cfg.channels = channels;
+  cfg.log_depth = log_depth;
+  cfg.num_macros = num_macros;
+  cfg.idcode = static_cast<uint32_t>(idcode);
+  cfg.macro_type.assign(num_macros, 0);
+}
+
+void cpn_tb_geom(int type, int depth, int width, int col_mux, int spare_cols, int spare_rows,
+                 int mirror) {
+  cpn::Geom& geom = harness().cfg_mut().geom[type & 3];
+  geom.depth = depth;
+  geom.width = width;
+  geom.col_mux = col_mux;
+  geom.spare_cols = spare_cols;
+  geom.spare_rows = spare_rows;
+  geom.mirror = mirror != 0;
+}
+
+void cpn_tb_macro_type(int macro, int type) {
+  cpn::TbConfig& cfg = harness().cfg_mut();
+  if (macro >= 0 && macro < static_cast<int>(cfg.macro_type.size())) cfg.macro_type[macro] = type;
+}
+
+void cpn_tb_tag(const char* tag) { harness().set_tag(tag); }
+
+int cpn_tb_start(const char* test, int seed) {
+  if (!cpn::find_test(test)) {
+    printf("FAIL %s (no such test)\n", test);
+    return 1;
+  }
+  harness().dpi_start(test, static_cast<uint32_t>(seed));
+  return 0;
+}
+
+int cpn_tb_cycle(svBit tp_in_ready, svBit tp_out_valid, int tp_out_data, svBit repair_ready,
+                 svBit irq_unrepairable, svBit irq_uncorrectable, svBit irq_scrub_mismatch,
+                 svBit* rst_n, svBit* tp_in_valid, int* tp_in_data, svBit* tp_out_ready,
+                 svBit* func_traffic) {
+  bool rst = false, valid = false, ready = false, func = false;
+  uint32_t data = 0;
+  int done = harness().dpi_cycle(tp_in_ready, tp_out_valid, static_cast<uint32_t>(tp_out_data),
+                                 repair_ready, irq_unrepairable, irq_uncorrectable,
+                                 irq_scrub_mismatch, &rst, &valid, &data, &ready, &func);
+  *rst_n = rst;
+  *tp_in_valid = valid;
+  *tp_in_data = static_cast<int>(data);
+  *tp_out_ready = ready;
+  *func_traffic = func;
+  return done;
+}
+
+int cpn_tb_finish(void) { return harness().dpi_finish(); }
+
+void cpn_tb_tck(svBit tck_now, svBit tdo, svBit tdo_en, svBit* tck, svBit* trst_n, svBit* tms,
+                svBit* tdi) {
+  bool next_tck = false, next_trst = false, next_tms = false, next_tdi = false;
+  harness().dpi_tck(tck_now, tdo, tdo_en, &next_tck, &next_trst, &next_tms, &next_tdi);
+  *tck = next_tck;
+  *trst_n = next_trst;
+  *tms = next_tms;
+  *tdi = next_tdi;
+}
+
+void cpn_tb_scan(int node, const svBitVecVal* scan_in, svBit shift, svBit capture,
+                 const svBitVecVal* scan_ce, svBitVecVal* scan_out) {
+  uint32_t out = 0;
+  harness().dpi_scan(node, scan_in[0], shift, capture, scan_ce[0], &out);
+  scan_out[0] = out;
+}
+
+void cpn_tb_func(int macro, const svBitVecVal* rdata, svBit bist_active, svBitVecVal* req,
+                 svBitVecVal* ecc) {
+  harness().dpi_func(macro, rdata, bist_active, req, ecc);
+}
+
+void cpn_tb_repair_word(int macro, const svBitVecVal* word) {
+  harness().dpi_repair_word(macro, static_cast<uint64_t>(word[0]) | static_cast<uint64_t>(word[1]) << 32);
+}
+
+}  // extern "C"

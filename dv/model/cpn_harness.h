@@ -1,0 +1,346 @@
+// Top-level test harness
+
+#ifndef CPN_HARNESS_H
+#define CPN_HARNESS_H
+
+#include <cstdarg>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <optional>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "cpn_link_model.h"
+#include "cpn_packet.h"
+#include "cpn_scan_model.h"
+#include "cpn_tap.h"
+
+namespace cpn {
+
+// Configuration as selected by tb_top's CFG_SEL
+struct Geom {
+  int depth = 0;
+  int width = 0;
+  int col_mux = 0;
+  int spare_cols = 0;
+  int spare_rows = 0;
+  bool mirror = false;
+};
+
+struct TbConfig {
+  int cfg_sel = 0;
+  int build = 0;
+  int num_nodes = 0;
+  int bus_width = 0;
+  int channels = 0;
+  int log_depth = 0;
+  int num_macros = 0;
+  uint32_t idcode = 0;
+  Geom geom[4];
+  std::vector<int> macro_type;
+  const Geom& macro_geom(int macro) const { return geom[macro_type[macro]]; }
+};
+
+// One ingress packet to send. Corruptions apply to this transmission only.
+struct TxPacket {
+  int type = PKT_CONTROL;
+  std::vector<uint32_t> payload;
+  bool rs = false;
+  int t = 1;
+  bool ack_req = false;
+  std::optional<uint32_t> seq;  // default: the sender's number, or zero from send()
+
+  // Corruption hooks
+  int seq_error = 0;                  // added to the sequence number
+  std::vector<int> flip_header_bits;  // 0 to 63, bit 63 is word 0 bit 31
+  std::vector<int> flip_body_bits;    // plain body (payload and CRC word), before RS framing
+  std::vector<int> flip_port_bits;    // port words after the header, after RS framing
+  int rs_errors_per_codeword = 0;     // random symbol errors in every codeword
+  std::vector<int> rs_errors_in_codeword;  // per codeword, overrides the above where given
+  int truncate_words = -1;            // send only this many port words in all
+  std::optional<uint32_t> length_field;  // header length differing from the payload
+  std::optional<uint32_t> reserved0;  // header reserved field
+  std::vector<uint32_t> raw_words;    // when set, sent as they are
+};
+
+// What the model knows about one transmission
+struct TxRecord {
+  int id = 0;
+  TxPacket packet;
+  Header header;
+  std::vector<uint32_t> words;  // port words as sent
+  bool header_good = false;
+  bool rs_uncorrectable = false;
+  bool crc_bad = false;
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle = 0;
+};
+
+class Harness;
+
+// Go-back-N sender of the port: numbers packets, resends from the expected number on
+// every ERROR other than REFUSED, and applies each packet's corruption to its first
+// transmission only.
+class Sender {
+ public:
+  explicit Sender(Harness& harness) : harness_(harness) {}
+  uint32_t queue(const TxPacket& packet);  // returns the sequence number given
+  bool all_sent() const;                   // nothing left to (re)send
+  uint32_t next_seq() const { return base_seq_ + static_cast<uint32_t>(entries_.size()); }
+  int rewinds() const { return rewinds_; }
+  void restart(uint32_t seq);  // after a reset: forget everything, number from seq
+  // Sends everything and waits until the DUT's expected number (read by STATUS when
+  // needed) covers every queued packet. Returns false on timeout.
+  bool flush(uint64_t max_cycles);
+  void tick();
+  void on_error(const ErrorInfo& error);
+
+ private:
+  void rewind_to(size_t index);
+  struct Entry {
+    TxPacket packet;
+    uint32_t seq = 0;
+    int sends = 0;
+  };
+  Harness& harness_;
+  std::vector<Entry> entries_;
+  uint32_t base_seq_ = 0;
+  size_t next_index_ = 0;
+  size_t rewind_target_ = 0;
+  int rewinds_ = 0;
+  uint64_t last_error_cycle_ = 0;
+  std::set<int> owned_;  // record ids of the sender's transmissions
+  std::map<int, size_t> record_entry_;
+};
+
+// Per-cycle view of a functional macro port, for memory tests
+using FuncHook = std::function<void(int macro, const uint32_t* rdata, bool bist_active,
+                                    uint32_t* req, uint32_t* ecc)>;
+
+class Harness {
+ public:
+  Harness();
+  ~Harness();
+
+  // Run
+  const TbConfig& cfg() const { return cfg_; }
+  TbConfig& cfg_mut() { return cfg_; }
+  const std::string& test_name() const { return test_name_; }
+  void set_tag(const std::string& tag) { tag_ = tag; }
+  uint32_t seed() const { return seed_; }
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t random(uint64_t bound);  // 0 to bound - 1
+  bool chance(double probability);
+  uint64_t cycle() const { return cycle_; }
+
+  // Time, from the test only
+  void cycles(uint64_t count);
+  bool wait_until(const std::function<bool()>& done, uint64_t max_cycles, const char* what);
+  void set_watchdog(uint64_t max_cycles) { watchdog_ = max_cycles; }
+
+  // Checks and report
+  void info(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  bool check(bool ok, const char* format, ...) __attribute__((format(printf, 3, 4)));
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  [[noreturn]] void abort_test(const char* reason);
+  int failures() const { return failures_; }
+  void measure(const char* name, double value, double requirement);  // percent figures
+
+  // Resets
+  void reset(int low_cycles = 4);  // pulses rst_n and waits until the port is ready
+  void set_rst_n(bool level);      // raw level, takes effect at the next edge
+  void trst_pulse(int half_periods = 4);
+  void set_trst_n(bool level);
+  void set_tck_running(bool running);
+
+  // Ingress port
+  int send(const TxPacket& packet);  // queues one transmission, returns its record id
+  void send_words(const std::vector<uint32_t>& words);
+  bool ingress_idle() const;
+  bool wait_ingress_idle(uint64_t max_cycles);
+  void set_ingress_valid_probability(double probability) { in_valid_probability_ = probability; }
+  void set_egress_ready_probability(double probability) { out_ready_probability_ = probability; }
+  uint64_t ingress_words_taken() const { return in_words_taken_; }
+  uint64_t ingress_ready_cycles() const { return in_ready_cycles_; }
+  const std::vector<TxRecord>& records() const { return records_; }
+  Sender& sender() { return sender_; }
+
+  // Egress port: every response is decoded, checked and kept here in arrival order
+  std::deque<RxPacket>& responses() { return responses_; }
+  std::optional<RxPacket> wait_response(const std::function<bool(const RxPacket&)>& match,
+                                        uint64_t max_cycles, const char* what);
+  std::optional<ErrorInfo> wait_error(uint64_t max_cycles);  // next ERROR, consumed
+  std::optional<AckInfo> wait_ack(uint32_t seq, uint64_t max_cycles);
+  // Sends CONTROL with a status request through the sender and returns the STATUS payload
+  std::optional<std::vector<uint32_t>> request_status(uint64_t max_cycles);
+  uint64_t egress_words() const { return out_words_; }
+  // Takes the next response's sequence number as it comes, after responses were discarded
+  void resync_response_seq() { resync_response_seq_ = true; }
+
+  // Status pins
+  bool repair_ready() const { return repair_ready_; }
+  bool irq_unrepairable() const { return irq_unrepairable_; }
+  bool irq_uncorrectable() const { return irq_uncorrectable_; }
+  bool irq_scrub_mismatch() const { return irq_scrub_mismatch_; }
+  bool in_ready() const { return in_ready_; }
+  uint64_t repair_word(int macro) const { return repair_words_.at(macro); }
+  void on_repair_word(std::function<void(int macro, uint64_t before, uint64_t after)> hook);
+
+  // Macro and cycle hooks
+  void set_func_traffic(bool on) { func_traffic_ = on; }
+  void on_func(FuncHook hook) { func_hook_ = std::move(hook); }
+  void on_cycle(std::function<void()> hook) { cycle_hooks_.push_back(std::move(hook)); }
+
+  // TAP and registers (REG_ACCESS through the TAP, one request at a time)
+  TapDriver& tap();
+  bool tap_wait();  // until every queued TAP step has run
+  uint32_t tap_idcode();
+  RegResult reg_access(uint32_t address, bool write, uint32_t data);
+  uint32_t reg_read(uint32_t address);
+  void reg_write(uint32_t address, uint32_t data);
+  bool response_rs() const { return resp_rs_; }
+  // Hands TCK, TMS, TDI and TRST_N to an OpenOCD remote_bitbang client on a loopback port
+  int start_bitbang();  // returns the port, 0 on failure
+  void stop_bitbang();
+  uint64_t egress_valid_drops() const { return egress_valid_drops_; }
+
+  // Scan network, cores and the link model
+  ScanBench& scan();
+  LinkModel& link();
+  // Replaces the outcome model of one packet type (REPAIR and MBIST models of memory tests)
+  void set_applier(int type, std::function<Application(const Packet&)> applier);
+  Application apply(const Packet& packet);
+  void set_drain_cycles(uint64_t cycles) { drain_cycles_ = cycles; }
+
+  // Called by the DPI layer
+  void dpi_start(const std::string& test, uint32_t seed);
+  int dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data, bool repair_ready,
+                bool irq_unrepairable, bool irq_uncorrectable, bool irq_scrub_mismatch,
+                bool* rst_n, bool* tp_in_valid, uint32_t* tp_in_data, bool* tp_out_ready,
+                bool* func_traffic);
+  void dpi_tck(bool tck_now, bool tdo, bool tdo_en, bool* tck, bool* trst_n, bool* tms,
+               bool* tdi);
+  void dpi_scan(int node, uint32_t scan_in, bool shift, bool capture, uint32_t scan_ce,
+                uint32_t* scan_out);
+  void dpi_func(int macro, const uint32_t* rdata, bool bist_active, uint32_t* req,
+                uint32_t* ecc);
+  void dpi_repair_word(int macro, uint64_t word);
+  int dpi_finish();
+
+  // Test body entry, used by the coroutine
+  void run_test_body();
+
+ private:
+  friend class Sender;
+  struct Coroutine;
+
+  void yield();
+  void on_reset_asserted();
+  void on_response(const RxPacket& packet);
+  void end_run();
+  std::vector<uint32_t> build_words(const TxPacket& packet, TxRecord& record);
+
+  TbConfig cfg_;
+  std::string test_name_;
+  std::string tag_;
+  uint32_t seed_ = 0;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_ = 2000000;
+  int failures_ = 0;
+  bool finished_ = false;
+  bool body_done_ = false;
+
+  // Wait state
+  std::function<bool()> wait_done_;
+  uint64_t wait_deadline_ = 0;
+  bool wait_timed_out_ = false;
+
+  // Reset and TAP pins
+  bool rst_n_ = false;
+  bool rst_n_driven_ = false;
+  int reset_quiet_ = 0;
+  bool trst_n_ = false;
+  bool trst_released_ = false;
+  int trst_startup_ = 0;
+  int trst_pulse_left_ = 0;
+  uint32_t tap_ir_ = TAP_IR_IDCODE;
+  uint64_t drain_cycles_ = 200000;
+
+  // Register state the models follow
+  bool resp_rs_ = false;
+  int resp_t_ = 16;
+  bool net_owner_mailbox_ = false;
+  bool port_abort_ = false;
+  std::map<int, std::function<Application(const Packet&)>> appliers_;
+
+  // Ingress
+  struct PortWord {
+    uint32_t data;
+    int record;  // -1 for raw words
+    bool last;
+  };
+  std::deque<PortWord> in_queue_;
+  bool in_valid_ = false;
+  uint32_t in_data_ = 0;
+  double in_valid_probability_ = 1.0;
+  uint64_t in_words_taken_ = 0;
+  uint64_t in_ready_cycles_ = 0;
+  std::vector<TxRecord> records_;
+  Sender sender_;
+
+  // Egress
+  bool out_ready_ = true;
+  double out_ready_probability_ = 1.0;
+  PacketParser parser_;
+  std::deque<RxPacket> responses_;
+  uint64_t out_words_ = 0;
+  uint32_t response_seq_ = 0;
+  bool resync_response_seq_ = false;
+  bool out_valid_prev_ = false;
+  uint32_t out_data_prev_ = 0;
+  uint64_t egress_valid_drops_ = 0;
+
+  // Status
+  bool in_ready_ = false;
+  bool repair_ready_ = false;
+  bool irq_unrepairable_ = false;
+  bool irq_uncorrectable_ = false;
+  bool irq_scrub_mismatch_ = false;
+  std::vector<uint64_t> repair_words_;
+  std::function<void(int, uint64_t, uint64_t)> repair_hook_;
+  bool func_traffic_ = false;
+  FuncHook func_hook_;
+  std::vector<std::function<void()>> cycle_hooks_;
+
+  struct Bitbang;
+  std::unique_ptr<Bitbang> bitbang_;
+  std::unique_ptr<Coroutine> coroutine_;
+  std::unique_ptr<TapDriver> tap_;
+  std::unique_ptr<ScanBench> scan_;
+  std::unique_ptr<LinkModel> link_;
+};
+
+// The one harness of the run
+Harness& harness();
+
+// Test registry: a test file adds tests with CPN_TEST(name) { ... } and nothing else
+using TestFn = void (*)(Harness&);
+struct TestRegistration {
+  TestRegistration(const char* name, TestFn function);
+};
+TestFn find_test(const std::string& name);
+
+#define CPN_TEST(name)                                                            \
+  static void cpn_test_##name(::cpn::Harness& h);                                 \
+  static ::cpn::TestRegistration cpn_test_registration_##name(#name, cpn_test_##name); \
+  static void cpn_test_##name(::cpn::Harness& h)
+
+}  // namespace cpn
+
+#endif

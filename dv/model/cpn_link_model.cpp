@@ -1,0 +1,326 @@
+// Link layer reference model
+
+#include "cpn_link_model.h"
+
+#include <cstdio>
+
+#include "cpn_rs.h"
+
+namespace cpn {
+
+LinkModel::LinkModel(Applier applier, Reporter reporter)
+    : applier_(std::move(applier)), reporter_(std::move(reporter)) {}
+
+void LinkModel::reset() {
+  state_ = State::Hunt;
+  window_.clear();
+  body_.clear();
+  hunting_ = false;
+  hunt_discarded_ = 0;
+  expected_seq_ = 0;
+  drops_.clear();
+  ordered_.clear();
+  for (auto& count : cause_counts_) count = 0;
+}
+
+void LinkModel::on_port_word(uint32_t word) {
+  if (state_ == State::Body) {
+    body_.push_back(word);
+    if (body_.size() == body_words_) packet_done();
+    return;
+  }
+
+  // Look for a header word by word
+  window_.push_back(word);
+  if (window_.size() < 2) return;
+  header_[0] = window_[0];
+  header_[1] = window_[1];
+  if (header_ok(header_)) {
+    window_.clear();
+    header_found();
+    return;
+  }
+  if (!hunting_) ++header_failures_;
+  hunting_ = true;
+  if (hunt_discarded_ < 0xFFFF) ++hunt_discarded_;
+  window_.pop_front();
+}
+
+void LinkModel::header_found() {
+  header_fields_ = decode_header(header_);
+  if (hunting_) {
+    ExpectedResponse error;
+    error.type = PKT_ERROR;
+    error.cause = CAUSE_HEADER;
+    error.discarded = hunt_discarded_;
+    error.check_expected = false;
+    error.what = "ERROR HEADER after a hunt";
+    drops_.push_back(error);
+    ++dropped_;
+    if (cause_counts_[CAUSE_HEADER] < 0xFFFF) ++cause_counts_[CAUSE_HEADER];
+    hunting_ = false;
+    hunt_discarded_ = 0;
+  }
+  const uint32_t body = header_fields_.length + 1;
+  body_words_ = header_fields_.rs ? rs_framed_words(body, header_fields_.t) : body;
+  body_.clear();
+  state_ = State::Body;
+
+  // Length and type are known from the header, so their ERROR does not wait for the body
+  early_cause_ = CAUSE_NONE;
+  if (header_fields_.length > length_limit_ ||
+      (header_fields_.type == PKT_REPAIR && header_fields_.length % 3 != 0))
+    early_cause_ = CAUSE_LENGTH;
+  else if (!is_ingress_type(header_fields_.type))
+    early_cause_ = CAUSE_TYPE;
+  if (early_cause_ != CAUSE_NONE) expect_drop(header_fields_, early_cause_);
+}
+
+void LinkModel::expect_drop(const Header& header, int cause) {
+  ExpectedResponse error;
+  error.type = PKT_ERROR;
+  error.cause = cause;
+  error.seq = header.seq;
+  error.expected = expected_seq_;
+  error.packet_type = header.type;
+  char text[120];
+  snprintf(text, sizeof text, "ERROR %s for %s seq %u", cause_name(cause), type_name(header.type),
+           header.seq);
+  error.what = text;
+  drops_.push_back(error);
+  ++dropped_;
+  if (cause_counts_[cause] < 0xFFFF) ++cause_counts_[cause];
+}
+
+bool LinkModel::abort_packet() {
+  bool dropped = state_ == State::Body;
+  if (dropped) {
+    if (cause_counts_[CAUSE_ABORTED] < 0xFFFF) ++cause_counts_[CAUSE_ABORTED];
+    aborted_pending_ = true;
+    aborted_header_ = header_fields_;
+  }
+  state_ = State::Hunt;
+  window_.clear();
+  body_.clear();
+  hunting_ = false;
+  hunt_discarded_ = 0;
+  return dropped;
+}
+
+void LinkModel::abort_cleared() {
+  if (!aborted_pending_) return;
+  aborted_pending_ = false;
+  ExpectedResponse error;
+  error.type = PKT_ERROR;
+  error.cause = CAUSE_ABORTED;
+  error.seq = aborted_header_.seq;
+  error.expected = expected_seq_;
+  error.packet_type = aborted_header_.type;
+  error.what = "ERROR ABORTED after the clear";
+  drops_.push_back(error);
+  ++dropped_;
+}
+
+void LinkModel::packet_done() {
+  state_ = State::Hunt;
+  const Header& header = header_fields_;
+  if (early_cause_ != CAUSE_NONE) return;
+
+  // Decode the body as any bounded-distance decoder would
+  std::vector<uint32_t> plain;
+  bool rs_failed = false;
+  if (header.rs) {
+    const int t = header.t;
+    const int data = rs_data_words(t);
+    const int parity = rs_parity_words(t);
+    size_t position = 0;
+    int remaining = static_cast<int>(header.length) + 1;
+    while (remaining > 0) {
+      int words = std::min(remaining, data);
+      std::vector<uint32_t> chunk(body_.begin() + position, body_.begin() + position + words);
+      std::vector<uint32_t> parity_words(body_.begin() + position + words,
+                                         body_.begin() + position + words + parity);
+      std::vector<uint8_t> codeword = words_to_symbols(chunk);
+      std::vector<uint8_t> parity_symbols = words_to_symbols(parity_words);
+      codeword.insert(codeword.end(), parity_symbols.begin(), parity_symbols.begin() + 2 * t);
+      if (!rs_decode(codeword, 2 * t).ok) rs_failed = true;
+      codeword.resize(4 * words);
+      std::vector<uint32_t> decoded = symbols_to_words(codeword);
+      plain.insert(plain.end(), decoded.begin(), decoded.end());
+      position += words + parity;
+      remaining -= words;
+    }
+  } else {
+    plain = body_;
+  }
+  uint32_t crc = plain.back();
+  plain.pop_back();
+  bool crc_failed = packet_crc32(header_, plain) != crc;
+
+  // Form the verdict in cause order
+  int cause = CAUSE_NONE;
+  if (rs_failed)
+    cause = CAUSE_RS;
+  else if (crc_failed)
+    cause = CAUSE_CRC;
+  else if (header.seq != expected_seq_)
+    cause = CAUSE_SEQ;
+  if (cause != CAUSE_NONE) {
+    expect_drop(header, cause);
+    return;
+  }
+
+  // Accept, then ask the unit models for the outcome
+  expected_seq_ = (expected_seq_ + 1) & 0xFFFF;
+  ++accepted_;
+  Packet packet;
+  packet.header = header;
+  packet.payload = plain;
+  Application outcome = applier_(packet);
+  char text[120];
+  if (outcome.cause == CAUSE_REFUSED) {
+    ExpectedResponse error;
+    error.type = PKT_ERROR;
+    error.cause = CAUSE_REFUSED;
+    error.seq = header.seq;
+    error.packet_type = header.type;
+    error.check_expected = false;
+    snprintf(text, sizeof text, "ERROR REFUSED for %s seq %u", type_name(header.type), header.seq);
+    error.what = text;
+    ordered_.push_back(error);
+    if (cause_counts_[CAUSE_REFUSED] < 0xFFFF) ++cause_counts_[CAUSE_REFUSED];
+    return;
+  }
+  accepted_log_.push_back({header.type, header.seq});
+  if (outcome.status) {
+    ExpectedResponse status;
+    status.type = PKT_STATUS;
+    status.seq = header.seq;
+    status.words = outcome.status_words;
+    status.verify = outcome.verify;
+    snprintf(text, sizeof text, "STATUS for CONTROL seq %u", header.seq);
+    status.what = text;
+    ordered_.push_back(status);
+  }
+  if (outcome.ack) {
+    ExpectedResponse ack;
+    ack.type = PKT_ACK;
+    ack.seq = header.seq;
+    ack.packet_type = header.type;
+    ack.written = outcome.written;
+    ack.skipped = outcome.skipped;
+    snprintf(text, sizeof text, "ACK for %s seq %u", type_name(header.type), header.seq);
+    ack.what = text;
+    ordered_.push_back(ack);
+  }
+}
+
+bool LinkModel::on_response(const RxPacket& packet) {
+  char text[300];
+  const int type = packet.header.type;
+  if (type != PKT_ACK && type != PKT_ERROR && type != PKT_STATUS) return true;
+
+  if (type == PKT_ERROR) {
+    ErrorInfo error = decode_error(packet);
+    std::deque<ExpectedResponse>& queue = error.cause == CAUSE_REFUSED ? ordered_ : drops_;
+    auto it = queue.begin();
+    if (error.cause == CAUSE_HEADER) {
+      while (it != queue.end() && it->cause != CAUSE_HEADER) ++it;
+    }
+    if (it == queue.end() || it->type != PKT_ERROR) {
+      snprintf(text, sizeof text, "link: unexpected ERROR %s seq %u expected %u type %s%s%s",
+               cause_name(error.cause), error.seq, error.expected, type_name(error.type),
+               queue.empty() ? "" : ", model expects ", queue.empty() ? "" : queue.front().what.c_str());
+      reporter_(text);
+      return false;
+    }
+    const ExpectedResponse& want = *it;
+    bool match = error.cause == static_cast<uint32_t>(want.cause) && error.source == 0 &&
+                 packet.payload.size() == 2;
+    if (want.cause == CAUSE_HEADER) {
+      match = match && error.seq == 0 && error.type == 0;
+      if (error.discarded != want.discarded) {
+        snprintf(text, sizeof text,
+                 "link: ERROR HEADER reports %u words discarded while hunting, model %u",
+                 error.discarded, want.discarded);
+        reporter_(text);
+      }
+    } else {
+      match = match && error.seq == want.seq && error.type == want.packet_type;
+      if (want.check_expected) match = match && error.expected == want.expected;
+    }
+    if (!match) {
+      snprintf(text, sizeof text,
+               "link: got ERROR %s seq %u expected %u type %s source %u, model expects %s (expected "
+               "number %u)",
+               cause_name(error.cause), error.seq, error.expected, type_name(error.type),
+               error.source, want.what.c_str(), want.expected);
+      reporter_(text);
+    }
+    queue.erase(it);
+    return match;
+  }
+
+  // ACK and STATUS in acceptance order; those of one CONTROL may come either way round
+  auto it = ordered_.begin();
+  if (it != ordered_.end() && it->type != type) {
+    auto next = it + 1;
+    if (next != ordered_.end() && next->type == type && next->seq == it->seq) it = next;
+  }
+  if (it == ordered_.end() || it->type != type) {
+    snprintf(text, sizeof text, "link: unexpected %s%s%s", type_name(type),
+             ordered_.empty() ? "" : ", model expects ",
+             ordered_.empty() ? "" : ordered_.front().what.c_str());
+    reporter_(text);
+    return false;
+  }
+  const ExpectedResponse& want = *it;
+  bool match = true;
+  if (type == PKT_ACK) {
+    AckInfo ack = decode_ack(packet);
+    match = ack.seq == want.seq && ack.type == want.packet_type && ack.source == 0 &&
+            ack.written == want.written && ack.skipped == want.skipped &&
+            packet.payload.size() == 2;
+    if (!match) {
+      snprintf(text, sizeof text,
+               "link: got ACK seq %u type %s source %u written %u skipped %u (%zu words), model "
+               "expects %s written %u skipped %u",
+               ack.seq, type_name(ack.type), ack.source, ack.written, ack.skipped,
+               packet.payload.size(), want.what.c_str(), want.written, want.skipped);
+      reporter_(text);
+    }
+  } else {
+    if (packet.payload.size() != 4) {
+      snprintf(text, sizeof text, "link: STATUS of %zu words, expected 4", packet.payload.size());
+      reporter_(text);
+      match = false;
+    } else {
+      for (size_t i = 0; i < want.words.size() && i < 4; ++i) {
+        if (packet.payload[i] != want.words[i]) {
+          snprintf(text, sizeof text, "link: %s word %zu is %08x, model %08x", want.what.c_str(), i,
+                   packet.payload[i], want.words[i]);
+          reporter_(text);
+          match = false;
+        }
+      }
+      if (want.verify) {
+        std::string problem = want.verify(packet.payload);
+        if (!problem.empty()) {
+          reporter_("link: " + want.what + ": " + problem);
+          match = false;
+        }
+      }
+    }
+  }
+  ordered_.erase(it);
+  return match;
+}
+
+std::string LinkModel::outstanding_text() const {
+  std::string text;
+  for (const auto& want : drops_) text += want.what + "; ";
+  for (const auto& want : ordered_) text += want.what + "; ";
+  return text;
+}
+
+}  // namespace cpn

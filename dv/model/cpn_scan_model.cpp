@@ -1,0 +1,643 @@
+// Scan network, host and core reference models
+
+#include "cpn_scan_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace cpn {
+
+namespace {
+
+uint32_t width_mask(int bits) { return bits >= 32 ? 0xFFFFFFFFu : ((1u << bits) - 1u); }
+
+// Capture function key of one cell
+uint8_t capture_key(int node, int channel, size_t cell) {
+  uint32_t x = static_cast<uint32_t>(node * 0x9E3779B1u) ^ static_cast<uint32_t>(channel * 0x85EBCA77u) ^
+               static_cast<uint32_t>(cell * 0xC2B2AE3Du);
+  x ^= x >> 15;
+  x *= 0x2C1B3C6Du;
+  x ^= x >> 12;
+  return static_cast<uint8_t>(x & 1);
+}
+
+}  // namespace
+
+std::vector<uint32_t> config_payload(int frames, int frame_bits, bool clear_others,
+                                     const std::vector<std::pair<int, NodeConfig>>& records) {
+  std::vector<uint32_t> words;
+  words.push_back((static_cast<uint32_t>(frames - 1) & 0xFFFF) | (clear_others ? 1u << 31 : 0));
+  words.push_back(static_cast<uint32_t>(frame_bits) & 0x1FFF);
+  for (const auto& [node, record] : records) {
+    words.push_back((static_cast<uint32_t>(node) & 0x3F) | (record.active ? 1u << 8 : 0) |
+                    (record.compare ? 1u << 9 : 0) |
+                    ((static_cast<uint32_t>(record.channels - 1) & 0x1F) << 10) |
+                    ((static_cast<uint32_t>(record.slot_offset) & 0x1FFF) << 16));
+    words.push_back((static_cast<uint32_t>(record.length - 1) & 0xFFFF) |
+                    ((static_cast<uint32_t>(record.capture - 1) & 0xF) << 16));
+    words.push_back(record.capture_ce_mask);
+  }
+  return words;
+}
+
+// ---------------------------------------------------------------------------
+// Core
+// ---------------------------------------------------------------------------
+
+CoreModel::CoreModel(int node, int channels, int default_length) : node_(node) {
+  ring_.assign(channels, std::vector<uint8_t>(default_length, 0));
+  head_.assign(channels, 0);
+}
+
+void CoreModel::set_chain_length(int channel, int length) {
+  ring_[channel].assign(length, 0);
+  head_[channel] = 0;
+}
+
+void CoreModel::clear_state() {
+  for (auto& ring : ring_) std::fill(ring.begin(), ring.end(), 0);
+}
+
+uint32_t CoreModel::scan_out() const {
+  uint32_t out = 0;
+  for (size_t c = 0; c < ring_.size(); ++c) {
+    const auto& ring = ring_[c];
+    size_t last = (head_[c] + ring.size() - 1) % ring.size();
+    out |= static_cast<uint32_t>(ring[last]) << c;
+  }
+  return out;
+}
+
+void CoreModel::shift(uint32_t scan_in, uint32_t ce) {
+  for (size_t c = 0; c < ring_.size(); ++c) {
+    if (!((ce >> c) & 1)) continue;
+    auto& ring = ring_[c];
+    head_[c] = (head_[c] + ring.size() - 1) % ring.size();
+    ring[head_[c]] = (scan_in >> c) & 1;
+  }
+}
+
+void CoreModel::capture(uint32_t ce) {
+  for (size_t c = 0; c < ring_.size(); ++c) {
+    if (!((ce >> c) & 1)) continue;
+    auto& ring = ring_[c];
+    const size_t length = ring.size();
+    scratch_.resize(length);
+    // Compute every cell from itself, its neighbour and a fixed key
+    for (size_t i = 0; i < length; ++i) {
+      uint8_t self = ring[(head_[c] + i) % length];
+      uint8_t next = ring[(head_[c] + i + 1) % length];
+      scratch_[i] = self ^ next ^ capture_key(node_, static_cast<int>(c), i);
+    }
+    for (const Fault& fault : faults_)
+      if (fault.channel == static_cast<int>(c) && fault.cell < static_cast<int>(length))
+        scratch_[fault.cell] = static_cast<uint8_t>(fault.value);
+    for (size_t i = 0; i < length; ++i) ring[i] = scratch_[i];
+    head_[c] = 0;
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Stimulus
+// ---------------------------------------------------------------------------
+
+PatternGen::PatternGen(int num_nodes, int channels, uint64_t seed) : channels_(channels), rng_(seed) {
+  for (int k = 0; k < num_nodes; ++k) cores_.emplace_back(k, channels, 1);
+  config_.node.resize(num_nodes);
+  node_mismatch_.assign(num_nodes, 0.0);
+}
+
+uint64_t PatternGen::scan_bits_per_pattern() const {
+  uint64_t bits = 0;
+  for (const NodeConfig& node : config_.node) {
+    if (!node.active || node.slot_offset + node.slot_bits() > config_.frame_bits) continue;
+    bits += static_cast<uint64_t>(std::min(node.length, config_.frames)) *
+            std::min(node.channels, channels_);
+  }
+  return bits;
+}
+
+std::vector<uint32_t> PatternGen::pattern(double mismatch_rate, double unmask_rate) {
+  const int frames = config_.frames;
+  const int frame_bits = config_.frame_bits;
+  std::vector<uint32_t> words(config_.pattern_words(), 0);
+  auto set_bit = [&](uint64_t bit, uint32_t value) {
+    if (value) words[bit / 32] |= 1u << (bit % 32);
+  };
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  const uint32_t channel_mask = width_mask(channels_);
+
+  // Fill every bit at random first, then write each host's slots over it
+  for (auto& word : words) word = static_cast<uint32_t>(rng_());
+  uint64_t used = static_cast<uint64_t>(frames) * frame_bits;
+  if (used % 32) words.back() &= width_mask(static_cast<int>(used % 32));
+
+  for (size_t k = 0; k < config_.node.size(); ++k) {
+    const NodeConfig& node = config_.node[k];
+    if (!node.active || node.slot_offset + node.slot_bits() > frame_bits) continue;
+    const int w = node.channels;
+    const uint32_t ce = width_mask(w) & channel_mask;
+    const double node_rate = std::max(mismatch_rate, node_mismatch_[k]);
+    int first_frame = std::max(0, frames - node.length);
+    for (int f = first_frame; f < frames; ++f) {
+      uint64_t base = static_cast<uint64_t>(f) * frame_bits + node.slot_offset;
+      uint32_t scan_in = static_cast<uint32_t>(rng_()) & width_mask(w);
+      uint32_t out = cores_[k].scan_out();
+      for (int c = 0; c < w; ++c) {
+        words[(base + c) / 32] &= ~(1u << ((base + c) % 32));
+        set_bit(base + c, (scan_in >> c) & 1);
+      }
+      if (node.compare) {
+        for (int c = 0; c < w; ++c) {
+          uint32_t expect = (out >> c) & 1;
+          if (uniform(rng_) < node_rate) expect ^= 1;
+          uint32_t mask = uniform(rng_) < unmask_rate ? 0 : 1;
+          uint64_t e = base + w + c;
+          uint64_t m = base + 2 * w + c;
+          words[e / 32] &= ~(1u << (e % 32));
+          words[m / 32] &= ~(1u << (m % 32));
+          set_bit(e, expect);
+          set_bit(m, mask);
+        }
+      }
+      cores_[k].shift(scan_in & channel_mask, ce);
+    }
+  }
+
+  // Capture in every active host
+  for (size_t k = 0; k < config_.node.size(); ++k) {
+    const NodeConfig& node = config_.node[k];
+    if (!node.active) continue;
+    for (int i = 0; i < node.capture; ++i) cores_[k].capture(node.capture_ce_mask & channel_mask);
+  }
+  return words;
+}
+
+// ---------------------------------------------------------------------------
+// Network
+// ---------------------------------------------------------------------------
+
+ScanBench::ScanBench(int num_nodes, int bus_width, int channels, int log_depth, Reporter reporter)
+    : num_nodes_(num_nodes),
+      bus_width_(bus_width),
+      channels_(channels),
+      log_depth_(log_depth),
+      reporter_(std::move(reporter)) {
+  for (int k = 0; k < num_nodes; ++k) {
+    model_cores_.emplace_back(k, channels, 1);
+    pin_cores_.emplace_back(k, channels, 1);
+  }
+  hosts_.resize(num_nodes);
+  reset();
+}
+
+void ScanBench::report(const std::string& message) {
+  if (++reports_ <= 20) reporter_(message);
+  if (reports_ == 21) reporter_("scan: further scan mismatches not printed");
+}
+
+void ScanBench::reset() {
+  config_ = NetConfig();
+  config_.frame_bits = bus_width_;
+  config_.node.assign(num_nodes_, NodeConfig());
+  pattern_bits_.clear();
+  pattern_count_ = 0;
+  sticky_ = 0;
+  logs_.clear();
+  logged_through_ = 0;
+  window_base_.clear();
+  log_open_ = false;
+  for (auto& host : hosts_) host = HostState();
+  for (int k = 0; k < num_nodes_; ++k) {
+    hosts_[k].next_frame = -1;
+    model_cores_[k] = pin_cores_[k];
+  }
+}
+
+void ScanBench::abort_pattern() {
+  if (!partial()) return;
+  // Shifts of words already taken still happen; the log goes, the sticky fail stays
+  logs_.erase(pattern_count_);
+  pattern_bits_.clear();
+  for (auto& host : hosts_) host.next_frame = -1;
+}
+
+void ScanBench::reset_counters() {
+  shifts_seen_ = 0;
+  scan_bits_seen_ = 0;
+  first_shift_cycle_ = 0;
+  last_shift_cycle_ = 0;
+}
+
+void ScanBench::add_core_fault(int node, int channel, int cell, int value) {
+  model_cores_[node].add_fault(channel, cell, value);
+  pin_cores_[node].add_fault(channel, cell, value);
+}
+
+void ScanBench::set_chain_length(int node, int channel, int length) {
+  model_cores_[node].set_chain_length(channel, length);
+  pin_cores_[node].set_chain_length(channel, length);
+}
+
+bool ScanBench::any_active() const {
+  for (const NodeConfig& node : config_.node)
+    if (node.active) return true;
+  return false;
+}
+
+bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
+  if (partial()) return false;
+  if (payload.size() < 2) return true;
+  NetConfig next = config_;
+  next.frames = static_cast<int>(payload[0] & 0xFFFF) + 1;
+  bool clear_others = (payload[0] >> 31) & 1;
+  next.frame_bits = std::max(static_cast<int>(payload[1] & 0x1FFF), bus_width_);
+  std::vector<bool> named(num_nodes_, false);
+  for (size_t j = 0; 2 + 3 * j + 2 < payload.size(); ++j) {
+    uint32_t w0 = payload[2 + 3 * j];
+    uint32_t w1 = payload[3 + 3 * j];
+    uint32_t w2 = payload[4 + 3 * j];
+    int node = w0 & 0x3F;
+    if (node >= num_nodes_) continue;
+    NodeConfig record;
+    record.active = (w0 >> 8) & 1;
+    record.compare = (w0 >> 9) & 1;
+    record.channels = static_cast<int>((w0 >> 10) & 0x1F) + 1;
+    record.slot_offset = static_cast<int>((w0 >> 16) & 0x1FFF);
+    record.length = static_cast<int>(w1 & 0xFFFF) + 1;
+    record.capture = static_cast<int>((w1 >> 16) & 0xF) + 1;
+    record.capture_ce_mask = w2;
+    next.node[node] = record;
+    named[node] = true;
+  }
+  if (clear_others)
+    for (int k = 0; k < num_nodes_; ++k)
+      if (!named[k]) next.node[k].active = false;
+  config_ = next;
+  for (auto& host : hosts_) host.next_frame = -1;
+  return true;
+}
+
+bool ScanBench::accept_stream(const std::vector<uint32_t>& payload) {
+  if (!any_active()) return false;
+  const size_t pattern_bits = static_cast<size_t>(config_.pattern_words()) * 32;
+  size_t position = 0;
+  while (position < payload.size()) {
+    size_t words = std::min(payload.size() - position, (pattern_bits - pattern_bits_.size()) / 32);
+    for (size_t i = 0; i < words; ++i) {
+      uint32_t word = payload[position + i];
+      for (int b = 0; b < 32; ++b) pattern_bits_.push_back((word >> b) & 1);
+    }
+    position += words;
+    bool complete = pattern_bits_.size() == pattern_bits;
+    take_frames(complete);
+    if (complete) finish_pattern();
+  }
+  return true;
+}
+
+void ScanBench::take_frames(bool pattern_complete) {
+  const int frames = config_.frames;
+  const int frame_bits = config_.frame_bits;
+  const uint32_t channel_mask = width_mask(channels_);
+  const size_t available = pattern_bits_.size();
+  (void)pattern_complete;
+
+  for (int k = 0; k < num_nodes_; ++k) {
+    const NodeConfig& node = config_.node[k];
+    HostState& host = hosts_[k];
+    if (!node.active || node.slot_offset + node.slot_bits() > frame_bits) continue;
+    const int w = node.channels;
+    if (host.next_frame < 0) host.next_frame = std::max(0, frames - node.length);
+    while (host.next_frame < frames) {
+      const int f = host.next_frame;
+      const size_t base = static_cast<size_t>(f) * frame_bits + node.slot_offset;
+      if (base + node.slot_bits() > available) break;
+      uint32_t scan_in = 0, expect = 0, mask = 0;
+      for (int c = 0; c < w; ++c) {
+        scan_in |= static_cast<uint32_t>(pattern_bits_[base + c]) << c;
+        if (node.compare) {
+          expect |= static_cast<uint32_t>(pattern_bits_[base + w + c]) << c;
+          mask |= static_cast<uint32_t>(pattern_bits_[base + 2 * w + c]) << c;
+        }
+      }
+      ExpectedScan shift;
+      shift.pattern = pattern_count_;
+      shift.index = node.length <= frames ? f - (frames - node.length) : node.length - frames + f;
+      shift.scan_in = scan_in & channel_mask;
+      shift.ce = width_mask(w) & channel_mask;
+      shift.out = model_cores_[k].scan_out();
+      host.queue.push_back(shift);
+
+      // Compare under mask; channels without a port read zero
+      if (node.compare) {
+        uint32_t xor_vector = (shift.out ^ expect) & mask & width_mask(w);
+        if (xor_vector) {
+          ++failing_shifts_;
+          sticky_ |= 1ull << k;
+          HostLog& log = logs_[pattern_count_].hosts[k];
+          if (static_cast<int>(log.entries.size()) < log_depth_) {
+            LogEntry entry;
+            entry.index = shift.index & 0xFFFF;
+            entry.first_channel = __builtin_ctz(xor_vector);
+            entry.xor_vector = xor_vector;
+            log.entries.push_back(entry);
+          } else if (log.not_logged < 0xFFFF) {
+            ++log.not_logged;
+          }
+        }
+      }
+      model_cores_[k].shift(shift.scan_in, shift.ce);
+      ++host.next_frame;
+    }
+  }
+}
+
+void ScanBench::finish_pattern() {
+  const uint32_t channel_mask = width_mask(channels_);
+  int max_capture = 0;
+  for (const NodeConfig& node : config_.node)
+    if (node.active) max_capture = std::max(max_capture, node.capture);
+  for (int k = 0; k < num_nodes_; ++k) {
+    const NodeConfig& node = config_.node[k];
+    if (!node.active) continue;
+    ExpectedScan window;
+    window.capture = true;
+    window.pattern = pattern_count_;
+    window.capture_cycles = node.capture;
+    window.gap = max_capture + CAPTURE_MARGIN;
+    window.ce = node.capture_ce_mask & channel_mask;
+    hosts_[k].queue.push_back(window);
+    for (int i = 0; i < node.capture; ++i) model_cores_[k].capture(window.ce);
+  }
+  for (auto& host : hosts_) host.next_frame = -1;
+  pattern_bits_.clear();
+  ++pattern_count_;
+}
+
+uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, uint32_t ce,
+                         uint64_t cycle) {
+  HostState& host = hosts_[node];
+  CoreModel& core = pin_cores_[node];
+  char text[256];
+
+  // Close a capture window that has ended
+  if (host.window_open && !capture) {
+    if (host.window_cycles != host.window_expected) {
+      snprintf(text, sizeof text, "scan: host %d capture window of %d cycles, expected %d (cycle %lu)",
+               node, host.window_cycles, host.window_expected, static_cast<unsigned long>(cycle));
+      report(text);
+    }
+    host.window_open = false;
+    ++windows_seen_;
+  }
+
+  if (shift && capture) {
+    snprintf(text, sizeof text, "scan: host %d shifts while its capture window is open (cycle %lu)",
+             node, static_cast<unsigned long>(cycle));
+    report(text);
+  }
+
+  if (shift) {
+    if (host.queue.empty() || host.queue.front().capture) {
+      snprintf(text, sizeof text, "scan: host %d shifts with no shift expected (cycle %lu)%s", node,
+               static_cast<unsigned long>(cycle),
+               host.queue.empty() ? "" : ", a capture window was expected");
+      report(text);
+    } else {
+      const ExpectedScan& expected = host.queue.front();
+      if (scan_in != expected.scan_in || ce != expected.ce) {
+        snprintf(text, sizeof text,
+                 "scan: host %d pattern %u shift %d: scan_in %08x ce %08x, expected scan_in %08x "
+                 "ce %08x (cycle %lu)",
+                 node, expected.pattern, expected.index, scan_in, ce, expected.scan_in,
+                 expected.ce, static_cast<unsigned long>(cycle));
+        report(text);
+      }
+      if (core.scan_out() != expected.out) {
+        snprintf(text, sizeof text,
+                 "scan: core %d shows scan_out %08x at pattern %u shift %d, model %08x", node,
+                 core.scan_out(), expected.pattern, expected.index, expected.out);
+        report(text);
+      }
+      host.queue.pop_front();
+    }
+    // Check the quiet gap after the previous capture marker
+    if (host.window_gap >= 0) {
+      if (cycle < host.window_start + host.window_gap + 1) {
+        snprintf(text, sizeof text,
+                 "scan: host %d shifts %lu cycles after its capture window opened, gap G = %d",
+                 node, static_cast<unsigned long>(cycle - host.window_start), host.window_gap);
+        report(text);
+      }
+      host.window_gap = -1;
+    }
+    core.shift(scan_in, ce);
+    if (shifts_seen_ == 0) first_shift_cycle_ = cycle;
+    last_shift_cycle_ = cycle;
+    ++shifts_seen_;
+    scan_bits_seen_ += __builtin_popcount(ce);
+    host.last_scan_in = scan_in;
+  } else if (capture) {
+    if (!host.window_open) {
+      if (host.queue.empty() || !host.queue.front().capture) {
+        snprintf(text, sizeof text, "scan: host %d opens a capture window with %s (cycle %lu)",
+                 node, host.queue.empty() ? "nothing expected" : "shifts still expected",
+                 static_cast<unsigned long>(cycle));
+        report(text);
+        host.window_expected = 0;
+        host.window_ce = ce;
+      } else {
+        const ExpectedScan& window = host.queue.front();
+        host.window_expected = window.capture_cycles;
+        host.window_ce = window.ce;
+        host.window_gap = window.gap;
+
+        // Every host sees the marker one cycle after the host before it
+        int64_t base = static_cast<int64_t>(cycle) - node;
+        auto known = window_base_.find(window.pattern);
+        if (known == window_base_.end()) {
+          window_base_[window.pattern] = base;
+          if (window_base_.size() > 64) window_base_.erase(window_base_.begin());
+        } else if (known->second != base) {
+          snprintf(text, sizeof text,
+                   "scan: pattern %u capture window opens at host %d in cycle %lu, %ld cycles off "
+                   "the one-cycle-per-node timing of other hosts",
+                   window.pattern, node, static_cast<unsigned long>(cycle),
+                   static_cast<long>(base - known->second));
+          report(text);
+        }
+        host.queue.pop_front();
+      }
+      host.window_open = true;
+      host.window_cycles = 0;
+      host.window_start = cycle;
+    }
+    if (ce != host.window_ce) {
+      snprintf(text, sizeof text, "scan: host %d capture ce %08x, expected %08x (cycle %lu)", node,
+               ce, host.window_ce, static_cast<unsigned long>(cycle));
+      report(text);
+    }
+    ++host.window_cycles;
+    core.capture(ce);
+  } else {
+    if (ce != 0 && !host.reported_ce) {
+      snprintf(text, sizeof text, "scan: host %d scan_ce %08x outside shift and capture (cycle %lu)",
+               node, ce, static_cast<unsigned long>(cycle));
+      report(text);
+      host.reported_ce = true;
+    }
+    if (scan_in != host.last_scan_in) {
+      snprintf(text, sizeof text, "scan: host %d scan_in changed to %08x without a shift (cycle %lu)",
+               node, scan_in, static_cast<unsigned long>(cycle));
+      report(text);
+      host.last_scan_in = scan_in;
+    }
+  }
+  return core.scan_out();
+}
+
+void ScanBench::on_fail_log(const std::vector<uint32_t>& payload, uint32_t max_words) {
+  char text[256];
+  ++fail_logs_seen_;
+  if (payload.empty()) {
+    report("scan: empty FAIL_LOG");
+    return;
+  }
+  if (payload.size() > max_words) {
+    snprintf(text, sizeof text, "scan: FAIL_LOG of %zu words over the limit of %u", payload.size(),
+             max_words);
+    report(text);
+  }
+  const uint32_t pattern_field = payload[0] & 0xFFFF;
+  const bool last = (payload[0] >> 16) & 1;
+  if (payload[0] >> 17) report("scan: FAIL_LOG pattern word has bits set above 16");
+
+  // Find the pattern this packet must belong to
+  auto it = logs_.lower_bound(logged_through_);
+  if (it == logs_.end()) {
+    snprintf(text, sizeof text, "scan: FAIL_LOG for pattern %u with no failing pattern predicted",
+             pattern_field);
+    report(text);
+    return;
+  }
+  const uint32_t pattern = it->first;
+  if ((pattern & 0xFFFF) != pattern_field) {
+    snprintf(text, sizeof text, "scan: FAIL_LOG for pattern %u, expected pattern %u", pattern_field,
+             pattern & 0xFFFF);
+    report(text);
+  }
+  PatternLog& predicted = it->second;
+
+  // A continued pattern must not have had room for this packet's first record
+  size_t position = 1;
+  bool first_record = true;
+  while (position < payload.size()) {
+    uint32_t host_word = payload[position];
+    int host = host_word & 0x3F;
+    int entries = (host_word >> 8) & 0x1F;
+    uint32_t not_logged = host_word >> 16;
+    if (host_word & 0xE0C0) report("scan: FAIL_LOG host word has reserved bits set");
+    size_t record_words = 1 + 2 * static_cast<size_t>(entries);
+    if (first_record && log_open_ && log_pattern_ == pattern &&
+        log_last_packet_words_ + record_words <= log_last_max_) {
+      snprintf(text, sizeof text,
+               "scan: pattern %u log split early: host %d record of %zu words fitted the previous "
+               "packet of %zu words",
+               pattern, host, record_words, log_last_packet_words_);
+      report(text);
+    }
+    first_record = false;
+    if (log_open_ && log_pattern_ == pattern && host <= log_last_host_) {
+      snprintf(text, sizeof text, "scan: pattern %u host %d record out of host order", pattern,
+               host);
+      report(text);
+    }
+    log_last_host_ = host;
+    auto host_it = predicted.hosts.find(host);
+    if (host_it == predicted.hosts.end()) {
+      snprintf(text, sizeof text, "scan: pattern %u has a record for host %d with no failing shift",
+               pattern, host);
+      report(text);
+    } else {
+      const HostLog& log = host_it->second;
+      if (entries != static_cast<int>(log.entries.size()) || not_logged != log.not_logged) {
+        snprintf(text, sizeof text,
+                 "scan: pattern %u host %d: %d entries and %u not logged, expected %zu and %u",
+                 pattern, host, entries, not_logged, log.entries.size(), log.not_logged);
+        report(text);
+      }
+      for (int e = 0; e < entries && e < static_cast<int>(log.entries.size()); ++e) {
+        if (position + 2 + 2 * e >= payload.size()) break;
+        uint32_t word_a = payload[position + 1 + 2 * e];
+        uint32_t word_b = payload[position + 2 + 2 * e];
+        const LogEntry& entry = log.entries[e];
+        if ((word_a & 0xFFFF) != static_cast<uint32_t>(entry.index) ||
+            ((word_a >> 16) & 0x1F) != static_cast<uint32_t>(entry.first_channel) ||
+            (word_a >> 21) != 0 || word_b != entry.xor_vector) {
+          snprintf(text, sizeof text,
+                   "scan: pattern %u host %d entry %d: %08x %08x, expected shift %d channel %d xor "
+                   "%08x",
+                   pattern, host, e, word_a, word_b, entry.index, entry.first_channel,
+                   entry.xor_vector);
+          report(text);
+        }
+      }
+      predicted.hosts.erase(host_it);
+    }
+    position += record_words;
+  }
+  if (position != payload.size()) report("scan: FAIL_LOG ends inside a host record");
+
+  if (last) {
+    if (!predicted.hosts.empty()) {
+      snprintf(text, sizeof text, "scan: pattern %u log ended without %zu host records", pattern,
+               predicted.hosts.size());
+      report(text);
+    }
+    logs_.erase(pattern);
+    logged_through_ = pattern + 1;
+    log_open_ = false;
+    log_last_host_ = -1;
+  } else {
+    log_open_ = true;
+    log_pattern_ = pattern;
+    log_last_packet_words_ = payload.size();
+    log_last_max_ = max_words;
+  }
+}
+
+bool ScanBench::idle() const {
+  for (const auto& host : hosts_)
+    if (!host.queue.empty() || host.window_open) return false;
+  return logs_.empty() && !log_open_;
+}
+
+std::string ScanBench::pending_text() const {
+  std::string text;
+  char line[160];
+  for (int k = 0; k < num_nodes_; ++k) {
+    const HostState& host = hosts_[k];
+    if (host.queue.empty() && !host.window_open) continue;
+    snprintf(line, sizeof line, "host %d: %zu shifts or windows pending%s; ", k, host.queue.size(),
+             host.window_open ? ", window open" : "");
+    text += line;
+  }
+  if (!logs_.empty()) {
+    snprintf(line, sizeof line, "%zu failing patterns not reported (first %u", logs_.size(),
+             logs_.begin()->first);
+    text += line;
+    for (const auto& [host, log] : logs_.begin()->second.hosts) {
+      snprintf(line, sizeof line, ", host %d with %zu entries", host, log.entries.size());
+      text += line;
+      for (const LogEntry& entry : log.entries) {
+        snprintf(line, sizeof line, " [shift %d xor %08x]", entry.index, entry.xor_vector);
+        text += line;
+      }
+    }
+    text += "); ";
+  }
+  return text;
+}
+
+}  // namespace cpn

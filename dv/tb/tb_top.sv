@@ -1,0 +1,346 @@
+// Ground top testbench
+
+`timescale 1ps / 1ps
+
+module tb_top;
+  import cpn_pkg::*;
+  import tb_cfg_pkg::*;
+
+  parameter int CFG_SEL = TB_CFG_DEFAULT;
+
+  localparam cpn_cfg_t CFG = tb_cfg(CFG_SEL);
+  localparam int NODES = CFG.num_nodes;
+  localparam int MACROS = CFG.num_macros;
+  localparam int CHANNELS = CFG.channels;
+
+  // clk at 320 MHz, TCK at 40 MHz with no common edge
+  localparam int CLK_HALF_PS = 1562;
+  localparam int TCK_HALF_PS = 12503;
+
+  localparam int REQ_BITS = $bits(cpn_mem_req_t);
+  localparam int ECC_BITS = $bits(cpn_ecc_event_t);
+  localparam int REPAIR_BITS = $bits(cpn_repair_word_t);
+
+  import "DPI-C" function void cpn_tb_config(
+    input int cfg_sel,
+    input int build,
+    input int num_nodes,
+    input int bus_width,
+    input int channels,
+    input int log_depth,
+    input int num_macros,
+    input int idcode
+  );
+  import "DPI-C" function void cpn_tb_geom(
+    input int geom_type,
+    input int depth,
+    input int width,
+    input int col_mux,
+    input int spare_cols,
+    input int spare_rows,
+    input int mirror
+  );
+  import "DPI-C" function void cpn_tb_macro_type(
+    input int macro,
+    input int macro_type
+  );
+  import "DPI-C" function void cpn_tb_tag(input string tag);
+  import "DPI-C" function int cpn_tb_start(
+    input string test,
+    input int seed
+  );
+  import "DPI-C" function int cpn_tb_cycle(
+    input  bit tp_in_ready,
+    input  bit tp_out_valid,
+    input  int tp_out_data,
+    input  bit repair_ready,
+    input  bit irq_unrepairable,
+    input  bit irq_uncorrectable,
+    input  bit irq_scrub_mismatch,
+    output bit rst_n,
+    output bit tp_in_valid,
+    output int tp_in_data,
+    output bit tp_out_ready,
+    output bit func_traffic
+  );
+  import "DPI-C" function int cpn_tb_finish();
+  import "DPI-C" function void cpn_tb_tck(
+    input  bit tck_now,
+    input  bit tdo,
+    input  bit tdo_en,
+    output bit tck,
+    output bit trst_n,
+    output bit tms,
+    output bit tdi
+  );
+  import "DPI-C" function void cpn_tb_scan(
+    input int node,
+    input bit [31:0] scan_in,
+    input bit shift,
+    input bit capture,
+    input bit [31:0] scan_ce,
+    output bit [31:0] scan_out
+  );
+  import "DPI-C" function void cpn_tb_func(
+    input int macro,
+    input bit [MAX_MEM_WIDTH-1:0] rdata,
+    input bit bist_active,
+    output bit [REQ_BITS-1:0] req,
+    output bit [ECC_BITS-1:0] ecc
+  );
+  import "DPI-C" function void cpn_tb_repair_word(
+    input int macro,
+    input bit [REPAIR_BITS-1:0] word
+  );
+  import "DPI-C" function void sram_access(
+    input int macro,
+    input bit en,
+    input bit we,
+    input int addr,
+    input bit [MAX_RAW_WIDTH-1:0] wdata,
+    output bit [MAX_RAW_WIDTH-1:0] rdata
+  );
+  import "DPI-C" function int otp_ready();
+  import "DPI-C" function void otp_request(input int addr);
+  import "DPI-C" function void otp_response(
+    output bit valid,
+    output int data
+  );
+
+  // DUT pins
+  logic                                 clk;
+  logic                                 rst_n;
+  logic             [       WORD_W-1:0] tp_in_data;
+  logic                                 tp_in_valid;
+  logic                                 tp_in_ready;
+  logic             [       WORD_W-1:0] tp_out_data;
+  logic                                 tp_out_valid;
+  logic                                 tp_out_ready;
+  logic                                 tck;
+  logic                                 trst_n;
+  logic                                 tms;
+  logic                                 tdi;
+  logic                                 tdo;
+  logic                                 tdo_en;
+  logic                                 otp_req_valid;
+  logic                                 otp_req_ready;
+  logic             [             10:0] otp_req_addr;
+  logic                                 otp_rsp_valid;
+  logic             [       WORD_W-1:0] otp_rsp_data;
+  logic             [     CHANNELS-1:0] scan_in            [ NODES];
+  logic                                 scan_shift         [ NODES];
+  logic                                 scan_capture       [ NODES];
+  logic             [     CHANNELS-1:0] scan_ce            [ NODES];
+  logic             [     CHANNELS-1:0] scan_out           [ NODES];
+  cpn_mem_req_t                         func_req           [MACROS];
+  logic             [MAX_MEM_WIDTH-1:0] func_rdata         [MACROS];
+  logic                                 bist_active        [MACROS];
+  cpn_raw_req_t                         raw_req            [MACROS];
+  logic             [MAX_RAW_WIDTH-1:0] raw_rdata          [MACROS];
+  cpn_ecc_event_t                       ecc_event          [MACROS];
+  cpn_repair_word_t                     repair_word        [MACROS];
+  logic                                 repair_ready;
+  logic                                 irq_unrepairable;
+  logic                                 irq_uncorrectable;
+  logic                                 irq_scrub_mismatch;
+
+  // Testbench state
+  cpn_repair_word_t                     last_repair_word   [MACROS];
+  bit                                   first_edge;
+
+  cpn_top_ground #(
+      .CFG(CFG)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tp_in_data        (tp_in_data),
+      .tp_in_valid       (tp_in_valid),
+      .tp_in_ready       (tp_in_ready),
+      .tp_out_data       (tp_out_data),
+      .tp_out_valid      (tp_out_valid),
+      .tp_out_ready      (tp_out_ready),
+      .tck               (tck),
+      .trst_n            (trst_n),
+      .tms               (tms),
+      .tdi               (tdi),
+      .tdo               (tdo),
+      .tdo_en            (tdo_en),
+      .otp_req_valid     (otp_req_valid),
+      .otp_req_ready     (otp_req_ready),
+      .otp_req_addr      (otp_req_addr),
+      .otp_rsp_valid     (otp_rsp_valid),
+      .otp_rsp_data      (otp_rsp_data),
+      .scan_in           (scan_in),
+      .scan_shift        (scan_shift),
+      .scan_capture      (scan_capture),
+      .scan_ce           (scan_ce),
+      .scan_out          (scan_out),
+      .func_req          (func_req),
+      .func_rdata        (func_rdata),
+      .bist_active       (bist_active),
+      .raw_req           (raw_req),
+      .raw_rdata         (raw_rdata),
+      .ecc_event         (ecc_event),
+      .repair_word       (repair_word),
+      .repair_ready      (repair_ready),
+      .irq_unrepairable  (irq_unrepairable),
+      .irq_uncorrectable (irq_uncorrectable),
+      .irq_scrub_mismatch(irq_scrub_mismatch)
+  );
+
+  // Drive every testbench-owned pin from time zero. Both resets fall at 1 ps, so the
+  // asynchronous resets see an edge even where registers start from random values.
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b1;
+    tp_in_data = '0;
+    tp_in_valid = 1'b0;
+    tp_out_ready = 1'b0;
+    tck = 1'b0;
+    first_edge = 1'b1;
+    trst_n = 1'b1;
+    tms = 1'b1;
+    tdi = 1'b0;
+    otp_req_ready = 1'b0;
+    otp_rsp_valid = 1'b0;
+    otp_rsp_data = '0;
+    for (int k = 0; k < NODES; k++) scan_out[k] = '0;
+    for (int m = 0; m < MACROS; m++) begin
+      func_req[m]  = '0;
+      raw_rdata[m] = '0;
+      ecc_event[m] = '0;
+    end
+    #1;
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+  end
+
+  always #(CLK_HALF_PS) clk = ~clk;
+
+  // Pass the configuration and start the test
+  string test_name;
+  string tag;
+  int seed;
+  initial begin
+    cpn_tb_config(CFG_SEL, int'(CFG.build), CFG.num_nodes, CFG.bus_width, CFG.channels,
+                  CFG.log_depth, CFG.num_macros, CFG.idcode);
+    for (int g = 0; g < MAX_GEOM_TYPES; g++)
+    cpn_tb_geom(g, CFG.geom[g].depth, CFG.geom[g].width, CFG.geom[g].col_mux,
+                CFG.geom[g].spare_cols, CFG.geom[g].spare_rows, int'(CFG.geom[g].mirror));
+    for (int m = 0; m < MACROS; m++) cpn_tb_macro_type(m, int'(CFG.macro_type[m]));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("tag=%s", tag)) cpn_tb_tag(tag);
+    if (cpn_tb_start(test_name, seed) != 0) $fatal(1, "unknown test %s", test_name);
+  end
+
+  // Clock-edge exchange with the C++ harness
+
+  always @(posedge clk) begin
+    bit [31:0] scan_in_bits;
+    bit [31:0] scan_ce_bits;
+    bit [31:0] scan_out_bits;
+    bit [REQ_BITS-1:0] req_bits;
+    bit [ECC_BITS-1:0] ecc_bits;
+    bit [MAX_RAW_WIDTH-1:0] raw_bits;
+    bit [MAX_MEM_WIDTH-1:0] func_bits;
+    bit otp_valid_bit;
+    int otp_data_word;
+    bit next_rst_n;
+    bit next_in_valid;
+    int next_in_data;
+    bit next_out_ready;
+    bit func_traffic;
+    int done;
+
+    // Exchange scan pins with the core models
+    for (int k = 0; k < NODES; k++) begin
+      scan_in_bits = '0;
+      scan_ce_bits = '0;
+      scan_in_bits[CHANNELS-1:0] = scan_in[k];
+      scan_ce_bits[CHANNELS-1:0] = scan_ce[k];
+      cpn_tb_scan(k, scan_in_bits, scan_shift[k], scan_capture[k], scan_ce_bits, scan_out_bits);
+      scan_out[k] <= scan_out_bits[CHANNELS-1:0];
+    end
+
+    // Serve the raw macro ports
+    for (int m = 0; m < MACROS; m++) begin
+      if (raw_req[m].en === 1'b1) begin
+        sram_access(m, 1'b1, raw_req[m].we, int'(raw_req[m].addr), raw_req[m].wdata, raw_bits);
+        raw_rdata[m] <= raw_bits;
+      end
+    end
+
+    // Serve the OTP port
+    if (otp_req_valid === 1'b1 && otp_req_ready) otp_request(int'(otp_req_addr));
+    otp_response(otp_valid_bit, otp_data_word);
+    otp_rsp_valid <= otp_valid_bit;
+    otp_rsp_data  <= otp_data_word;
+    otp_req_ready <= otp_ready() != 0;
+
+    // Report repair words that changed
+    for (int m = 0; m < MACROS; m++) begin
+      if (first_edge || repair_word[m] !== last_repair_word[m]) begin
+        cpn_tb_repair_word(m, repair_word[m]);
+        last_repair_word[m] <= repair_word[m];
+      end
+    end
+    first_edge <= 1'b0;
+
+    // Packet port, resets and the test itself
+    done = cpn_tb_cycle(
+      tp_in_ready === 1'b1,
+      tp_out_valid === 1'b1,
+      tp_out_data,
+      repair_ready === 1'b1,
+      irq_unrepairable === 1'b1,
+      irq_uncorrectable === 1'b1,
+      irq_scrub_mismatch === 1'b1,
+      next_rst_n,
+      next_in_valid,
+      next_in_data,
+      next_out_ready,
+      func_traffic
+    );
+    rst_n <= next_rst_n;
+    tp_in_valid <= next_in_valid;
+    tp_in_data <= next_in_data;
+    tp_out_ready <= next_out_ready;
+
+    // Functional traffic, only while a test asks for it
+    for (int m = 0; m < MACROS; m++) begin
+      if (func_traffic) begin
+        func_bits = func_rdata[m];
+        cpn_tb_func(m, func_bits, bist_active[m] === 1'b1, req_bits, ecc_bits);
+        func_req[m]  <= cpn_mem_req_t'(req_bits);
+        ecc_event[m] <= cpn_ecc_event_t'(ecc_bits);
+      end else begin
+        func_req[m]  <= '0;
+        ecc_event[m] <= '0;
+      end
+    end
+
+    if (done != 0) begin
+      if (cpn_tb_finish() != 0) $fatal(1, "test %s failed", test_name);
+      $finish;
+    end
+  end
+
+  // TCK generator, run by the harness every half period
+  initial begin
+    #(TCK_HALF_PS / 2);
+    forever begin
+      bit next_tck;
+      bit next_trst_n;
+      bit next_tms;
+      bit next_tdi;
+      #(TCK_HALF_PS);
+      cpn_tb_tck(tck, tdo === 1'b1, tdo_en === 1'b1, next_tck, next_trst_n, next_tms, next_tdi);
+      tck = next_tck;
+      trst_n = next_trst_n;
+      tms = next_tms;
+      tdi = next_tdi;
+    end
+  end
+
+endmodule
