@@ -30,3 +30,8 @@ synth_script = $(SYNTHESIS) tools/synth.tcl top=$(1) files="$(2)" sdc=$(3) out=$
   libs="$(5)" blackbox="$(6)" params="$(7)" threads=$(SYNTH_THREADS)
 
 SYNTH_THREADS ?= 8
+
+# Run the top-level testbench with its DPI library: file list, library,
+# top, seed, configuration select, plusargs
+sim_run_dpi = $(SIMULATOR) sim -f $(1) --top $(3) --seed $(4) -sv_lib $(basename $(2)) \
+  -GCFG_SEL=$(5) $(6)
