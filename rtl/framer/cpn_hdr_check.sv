@@ -107,10 +107,11 @@ module cpn_hdr_check
   assign unused_ok = ^{mailbox_limit, hdr.seq, hdr.ack_req};
   // verilator lint_on UNUSEDSIGNAL
 
-  // Combinational unit: check the outputs stay in range
+  // Check the outputs stay in range. Inputs are unknown before the first
+  // reset in a four-state simulator, so the check waits for known values.
   always_comb begin
-    assert (data_words >= 6'd55);
-    assert (parity_words >= 4'd1 && parity_words <= 4'd8);
+    if (!$isunknown(data_words)) assert (data_words >= 6'd55);
+    if (!$isunknown(parity_words)) assert (parity_words >= 4'd1 && parity_words <= 4'd8);
   end
 
 endmodule
