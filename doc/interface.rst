@@ -452,8 +452,9 @@ STREAM
 
 The payload is a piece of the scan bit stream, described in Scan network. The
 stream continues across STREAM packets, so a pattern can start in one packet
-and end in another. A STREAM payload of zero words is applied and does
-nothing.
+and end in another. A STREAM payload of zero words does nothing to the
+network. It is refused like any other STREAM while no host is active, and
+applied otherwise.
 
 CONFIG
 ~~~~~~
@@ -569,7 +570,9 @@ When a packet has more than one fault, the cause is the first in this order:
 HEADER, LENGTH, TYPE, RS_OFF, ABORTED, FRAMING, RS, CRC, SEQ.
 
 The expected sequence number is the one of the packet's source when the
-ERROR is formed. For a dropped packet this is at its verdict, and the number
+ERROR is formed. For HEADER it is the port's (or the mailbox's) expected
+number when the later good header passes. For a dropped packet it is taken at
+its verdict, and the number
 is the one the sender must resend from. For REFUSED it is taken when the
 packet is refused, and it can be ahead of the packet's own number plus one,
 because packets behind it may already have been accepted. For ABORTED it is
@@ -621,6 +624,12 @@ The ingress port takes one word per cycle with packets back to back, and the
 framer, packet buffer and dispatcher add no idle cycle between packets. The
 packet buffer holds 2,048 payload words. When it is full, ``tp_in_ready``
 (``s_axis_tready``) is held low and nothing is dropped.
+
+A word moves on either port in a cycle where valid and ready are both high at
+the rising edge of ``clk``. The egress port keeps its data stable and its
+valid high from the cycle valid rises until the word is taken. Ingress ready
+can fall at any time, and the sender can lower valid between any two words,
+also in the middle of a packet, in which case the framer waits for the rest.
 
 Scan network
 ------------
@@ -1641,7 +1650,9 @@ answered with an error. ``RESP_RS`` and ``RESP_T`` apply to responses whose
 first word leaves after the write is answered. ``RESULT_ROUTE`` applies to
 FAIL_LOG and MBIST_RESULT packets started after the write, and a packet
 already started goes to its old destination. ``NET_OWNER`` applies to packets
-dispatched after the write. A pattern that the old owner has partly sent is
+dispatched after the write. A packet that has been accepted but is still
+waiting in the packet buffer when the write arrives can be dispatched under
+either owner, so the order of such a write and such a packet is free. A pattern that the old owner has partly sent is
 abandoned as described in Pattern abort, so the new owner always starts a new
 pattern.
 
