@@ -13,7 +13,7 @@ set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
 set_false_path -from [get_ports {rst_n trst_n}]
 
 # Fabric ports
-set fabric_inputs [get_ports {tp_in_* tp_out_ready otp_req_ready otp_rsp_* scan_out* func_req* raw_rdata* ecc_event*}]
+set fabric_inputs [get_ports {tp_in_data* tp_in_valid tp_out_ready otp_req_ready otp_rsp_* scan_out* func_req* raw_rdata* ecc_event*}]
 set fabric_outputs [get_ports {tp_in_ready tp_out_data* tp_out_valid otp_req_valid otp_req_addr* scan_in* scan_shift* scan_capture* scan_ce* func_rdata* bist_active* raw_req* repair_word* repair_ready irq_*}]
 set_input_delay -clock clk -max 1000 $fabric_inputs
 set_input_delay -clock clk -min 50 $fabric_inputs
