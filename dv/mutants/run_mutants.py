@@ -2,8 +2,8 @@
 """Run the mutant table
 
 Each row is applied to its own copy of the tracked tree and the row's test
-target is run there. A mutant is killed when the test reports a failing case
-or its cycle watchdog fires. A copy that does not build or a wall-clock
+target is run there. A mutant is killed when the test reports a failing case,
+an assertion fails or the cycle watchdog fires. A copy that does not build or a wall-clock
 time-out is no kill. Rows with a written waiver may survive, at most two.
 """
 
@@ -17,6 +17,9 @@ import subprocess
 import sys
 
 CASE = re.compile(r"^(PASS|FAIL) \S+", re.MULTILINE)
+
+# A failed assertion, a stop or the cycle watchdog in the run is a kill
+KILL_MARKS = ("Assertion failed", "Verilog $stop", "$fatal", "watchdog", "Watchdog")
 
 
 def copy_tree(destination):
@@ -53,7 +56,7 @@ def run_row(row, root, timeout):
     with open(log_path, errors="replace") as handle:
         text = handle.read()
     cases = CASE.findall(text)
-    if "FAIL" in cases or "watchdog" in text.lower():
+    if "FAIL" in cases or any(mark in text for mark in KILL_MARKS):
         return row, "killed", log_path
     if not cases:
         return row, "no-build", log_path

@@ -38,9 +38,13 @@ module cpn_async_fifo #(
 
   // Reset both sides together. Assertion reaches both pointer sets at once,
   // and each side leaves reset on its own clock.
+  // The resets also feed the disable condition of the checks, which Verilator
+  // counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   logic fifo_rst_n;
   logic wr_side_rst_n;
   logic rd_side_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   assign fifo_rst_n = wr_rst_n & rd_rst_n;
 
@@ -141,29 +145,39 @@ module cpn_async_fifo #(
     end
   end
 
+  // Keep the checks off from the assertion of either reset until the side is live.
+  // The combined reset is part of the condition because in simulation a side's
+  // synchronized reset and live flag can start high, and they are only cleared
+  // at that side's first clock edge when no falling reset edge reaches them.
+  logic wr_checks_off;
+  logic rd_checks_off;
+
+  assign wr_checks_off = !fifo_rst_n || !wr_side_rst_n || !wr_live;
+  assign rd_checks_off = !fifo_rst_n || !rd_side_rst_n || !rd_live;
+
   // Pointer checks
-  assert property (@(posedge wr_clk) disable iff (!wr_live)
+  assert property (@(posedge wr_clk) disable iff (wr_checks_off)
       (wr_bin - rd_bin_at_wr) <= ptr_t'(DEPTH))
   else $error("cpn_async_fifo: overflow");
 
-  assert property (@(posedge rd_clk) disable iff (!rd_live)
+  assert property (@(posedge rd_clk) disable iff (rd_checks_off)
       (wr_bin_at_rd - rd_bin) <= ptr_t'(DEPTH))
   else $error("cpn_async_fifo: underflow");
 
-  assert property (@(posedge wr_clk) disable iff (!wr_live) $countones(
+  assert property (@(posedge wr_clk) disable iff (wr_checks_off) $countones(
       wr_gray ^ $past(wr_gray)
   ) <= 1)
   else $error("cpn_async_fifo: write Gray pointer moved more than one bit");
 
-  assert property (@(posedge rd_clk) disable iff (!rd_live) $countones(
+  assert property (@(posedge rd_clk) disable iff (rd_checks_off) $countones(
       rd_gray ^ $past(rd_gray)
   ) <= 1)
   else $error("cpn_async_fifo: read Gray pointer moved more than one bit");
 
-  assert property (@(posedge wr_clk) disable iff (!wr_live) wr_valid && !wr_ready |=> wr_valid)
+  assert property (@(posedge wr_clk) disable iff (wr_checks_off) wr_valid && !wr_ready |=> wr_valid)
   else $error("cpn_async_fifo: producer dropped valid while stalled");
 
-  assert property (@(posedge rd_clk) disable iff (!rd_live) rd_valid && !rd_ready |=> rd_valid)
+  assert property (@(posedge rd_clk) disable iff (rd_checks_off) rd_valid && !rd_ready |=> rd_valid)
   else $error("cpn_async_fifo: read valid dropped before the pop");
 
 endmodule

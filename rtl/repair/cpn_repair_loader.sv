@@ -424,7 +424,9 @@ module cpn_repair_loader
   assign unused = ^{decoder_tag, decoder_first, decoder_corrected, decoder_busy, rb_rsp.status, rb_rsp.modified, rb_rsp.disagree, rb_rsp.word};
 
   // Handshakes
-  assert property (@(posedge clk) !rst_n |-> !otp_req_valid && !rb_valid)
+  // Checked one edge late, because the first edge in reset is what clears the
+  // outputs when the reset net starts out low in simulation
+  assert property (@(posedge clk) !rst_n |=> !otp_req_valid && !rb_valid)
   else $error("cpn_repair_loader: request offered in reset");
   assert property (@(posedge clk) disable iff (!rst_n) otp_req_valid && !otp_req_ready |=>
       otp_req_valid && $stable(

@@ -112,19 +112,26 @@ module tb_async_fifo;
     end
   end
 
-  // No side takes a transfer while it is in reset
+  // No side takes a transfer while it is in reset. Skip the first edge of each
+  // clock, because from a random start a flop whose reset net starts low keeps
+  // its value until that edge.
+  bit wr_clocked = 1'b0;
+  bit rd_clocked = 1'b0;
+
   always @(posedge wr_clk) begin
-    if (!wr_rst_n && wr_ready) begin
+    if (wr_clocked && !wr_rst_n && wr_ready) begin
       $display("  error: write side ready in reset");
       fifo_errors++;
     end
+    wr_clocked <= 1'b1;
   end
 
   always @(posedge rd_clk) begin
-    if (!rd_rst_n && rd_valid) begin
+    if (rd_clocked && !rd_rst_n && rd_valid) begin
       $display("  error: read side valid in reset");
       fifo_errors++;
     end
+    rd_clocked <= 1'b1;
   end
 
   // Mark a reset of either side: words not yet popped are void
@@ -366,6 +373,57 @@ module tb_async_fifo;
       pop_prob  = $urandom_range(10, 100);
       wait (push_seq >= (i + 1) * words / 8);
     end
+    fifo_drain_and_check(name, words);
+  endtask
+
+  // Start from whatever state the flops power up in, with both resets low from
+  // 1 ps, then leave reset in a random order. Nothing may be flagged or offered
+  // in reset, and the FIFO must come out empty.
+  task automatic case_fifo_random_start(input string name, input int words);
+    bit ok = 1'b1;
+    int hold_cycles;
+    $display("case %s: resets held from 1 ps", name);
+    fifo_start(5.0, 1.55, 70, 40);
+
+    // Hold both resets for a random number of write cycles
+    @(posedge wr_clk);
+    @(posedge rd_clk);
+    hold_cycles = $urandom_range(2, 12);
+    repeat (hold_cycles) begin
+      @(negedge wr_clk);
+      if (!wr_in_reset || !rd_in_reset || wr_ready || rd_valid) begin
+        $display("  error: in reset: wr_in_reset %0d rd_in_reset %0d wr_ready %0d rd_valid %0d",
+                 wr_in_reset, rd_in_reset, wr_ready, rd_valid);
+        ok = 1'b0;
+      end
+    end
+
+    // Release the two sides in a random order
+    if ($urandom_range(1) != 0) begin
+      wr_rst_n = 1'b1;
+      #($urandom_range(0, 20) * 1.0);
+      rd_rst_n = 1'b1;
+    end else begin
+      rd_rst_n = 1'b1;
+      #($urandom_range(0, 20) * 1.0);
+      wr_rst_n = 1'b1;
+    end
+
+    // Both sides resume empty
+    for (int i = 0; i < 20 && (wr_in_reset || rd_in_reset); i++) @(posedge wr_clk);
+    repeat (4) @(posedge wr_clk);
+    @(negedge rd_clk);
+    if (wr_in_reset || rd_in_reset || !wr_ready || rd_valid) begin
+      $display("  error: after reset: wr_in_reset %0d rd_in_reset %0d wr_ready %0d rd_valid %0d",
+               wr_in_reset, rd_in_reset, wr_ready, rd_valid);
+      ok = 1'b0;
+    end
+
+    // Then carry traffic as usual
+    producer_on = 1'b1;
+    consumer_on = 1'b1;
+    wait (push_seq >= words);
+    if (!ok) fifo_errors++;
     fifo_drain_and_check(name, words);
   endtask
 
@@ -650,17 +708,15 @@ module tb_async_fifo;
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($urandom(seed));
 
-    // Assert every reset with an edge, so no flop keeps its initial value
-    #1;
+    // Assert every reset at 1 ps, ahead of the first clock edge
+    #0.001;
     wr_rst_n = 1'b0;
     rd_rst_n = 1'b0;
     rst_n = 1'b0;
     trst_n = 1'b0;
 
     // FIFO cases
-    #20;
-    wr_rst_n = 1'b1;
-    rd_rst_n = 1'b1;
+    case_fifo_random_start("fifo_random_start", 500);
     case_fifo_random("fifo_random_slow_write", 5.0, 1.55, 3000);
     case_fifo_random("fifo_random_slow_read", 1.3, 6.1, 3000);
     case_fifo_random("fifo_random_near_equal", 2.0, 2.07, 3000);
@@ -669,7 +725,9 @@ module tb_async_fifo;
     case_fifo_reset("fifo_write_reset_clock_stopped", 1'b1, 1'b0, 1'b1);
     case_fifo_reset("fifo_both_resets", 1'b1, 1'b1, 1'b0);
 
-    // TAP cases
+    // TAP cases. Clock tck in reset first, so the tck side is cleared even
+    // where its reset net started low.
+    repeat (4) tap_step(1'b1);
     rst_n = 1'b1;
     case_tap_idcode();
     case_tap_bypass();
