@@ -55,6 +55,17 @@ void cpn_tb_func(int macro, const svBitVecVal* rdata, svBit bist_active, svBitVe
 // Repair word of a macro, called at the clk edge after it changed (and once after time zero)
 void cpn_tb_repair_word(int macro, const svBitVecVal* word);
 
+// Voted registers. cpn_tb_voted_copies reports the three copies (128 bits each, zero above
+// the register's width) and the disagree output of the watched register before the edge, at
+// every edge while one is watched. cpn_tb_voted_poll, called after cpn_tb_cycle, gives the
+// register to watch from now on and an upset of it: copy 0 to 2 (-1 for none) whose bit
+// (modulo the width) is inverted from the next falling edge of clk for a quarter cycle.
+// cpn_tb_voted_glitch reports a change of repair_word[macro] while its register is upset.
+void cpn_tb_voted_copies(int target, int index, const svBitVecVal* copy_a,
+                         const svBitVecVal* copy_b, const svBitVecVal* copy_c, svBit disagree);
+void cpn_tb_voted_poll(int* target, int* index, int* copy, int* bit_index);
+void cpn_tb_voted_glitch(int macro);
+
 // Raw macro port (the SRAM model). Called at a clk edge for every macro whose raw_req.en is
 // high before the edge. wdata and rdata are 148 bits. rdata is the data the macro shows
 // after this edge (for a read, the word read); tb_top drives it on raw_rdata from this edge

@@ -215,7 +215,7 @@ void Harness::end_run() {
   if (parser_.bad_headers())
     fail("%d egress words failed the header check", parser_.bad_headers());
   if (egress_valid_drops_)
-    info("note: tp_out_valid fell or tp_out_data changed %lu times before its word was taken",
+    fail("tp_out_valid fell or tp_out_data changed %lu times before its word was taken",
          static_cast<unsigned long>(egress_valid_drops_));
   printf("%s %s%s%s\n", failures_ ? "FAIL" : "PASS", test_name_.c_str(), tag_.empty() ? "" : ".",
          tag_.c_str());
@@ -264,6 +264,7 @@ void Harness::on_reset_asserted() {
   resp_rs_ = false;
   resp_t_ = 16;
   reset_quiet_ = RESET_QUIET_CYCLES;
+  out_valid_prev_ = false;
 }
 
 // ---------------------------------------------------------------------------
@@ -730,9 +731,11 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
   irq_uncorrectable_ = irq_uncorrectable;
   irq_scrub_mismatch_ = irq_scrub_mismatch;
 
-  // Ports must be closed in reset and for two cycles after it
+  // Ports must be closed in reset and for two cycles after it. The check
+  // skips the very first edge, because a flop whose reset net starts low in a
+  // random-start simulation is cleared only by that edge.
   bool quiet = !rst_n_driven_ || reset_quiet_ > 0;
-  if (quiet) {
+  if (quiet && cycle_ > 0) {
     check(!tp_in_ready, "tp_in_ready high during reset or within two cycles of its release");
     check(!tp_out_valid, "tp_out_valid high during reset or within two cycles of its release");
     check(!repair_ready && !irq_unrepairable && !irq_uncorrectable && !irq_scrub_mismatch,
@@ -760,8 +763,10 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
     ++out_words_;
     if (parser_.push(tp_out_data, cycle_)) on_response(parser_.last());
   }
-  // A word offered and not taken in the cycle before should still be offered
-  if (out_valid_prev_ && (!tp_out_valid || tp_out_data != out_data_prev_)) ++egress_valid_drops_;
+  // A word offered and not taken in the cycle before must still be offered, except where
+  // rst_n or PORT_CTRL.ABORT cut the response
+  if (out_valid_prev_ && !port_abort_ && (!tp_out_valid || tp_out_data != out_data_prev_))
+    ++egress_valid_drops_;
   out_valid_prev_ = tp_out_valid && !out_ready_;
   out_data_prev_ = tp_out_data;
 
@@ -905,6 +910,125 @@ void Harness::dpi_repair_word(int macro, uint64_t word) {
   if (repair_hook_) repair_hook_(macro, before, word);
 }
 
+// ---------------------------------------------------------------------------
+// Voted registers
+// ---------------------------------------------------------------------------
+
+const char* Harness::voted_name(int target) {
+  switch (target) {
+    case VOTED_NODE_CFG: return "node configuration";
+    case VOTED_REPAIR_WORD: return "repair word";
+    case VOTED_MODIFIED: return "modified flag";
+    case VOTED_STATE: return "spare state";
+    default: return "nothing";
+  }
+}
+
+void Harness::watch_voted(int target, int index) {
+  if (upset_stage_ != 0) {
+    fail("watch of the %s of %d while an upset is in progress", voted_name(target), index);
+    return;
+  }
+  if (target != voted_target_ || index != voted_index_) voted_fresh_ = false;
+  voted_target_ = target;
+  voted_index_ = index;
+}
+
+bool Harness::start_upset(int copy, int bit) {
+  if (upset_stage_ != 0 || voted_target_ == VOTED_NONE) return false;
+  upset_stage_ = 1;
+  upset_copy_ = copy % 3;
+  upset_bit_ = bit;
+  return true;
+}
+
+void Harness::dpi_voted_copies(int target, int index, const uint32_t* copy_a,
+                               const uint32_t* copy_b, const uint32_t* copy_c, bool disagree) {
+  if (target != voted_target_ || index != voted_index_) return;
+  const uint32_t* copies[3] = {copy_a, copy_b, copy_c};
+  for (int j = 0; j < 3; ++j)
+    for (int w = 0; w < 4; ++w) voted_last_.copy[j][w] = copies[j][w];
+  voted_last_.disagree = disagree;
+  voted_fresh_ = true;
+
+  // The edge that ends the upset cycle, then the one after the correction
+  if (upset_stage_ == 2) {
+    upset_during_ = voted_last_;
+    upset_stage_ = 3;
+  } else if (upset_stage_ == 3) {
+    check_upset();
+    upset_stage_ = 0;
+  }
+}
+
+void Harness::dpi_voted_poll(int* target, int* index, int* copy, int* bit) {
+  *target = voted_target_;
+  *index = voted_index_;
+  *copy = -1;
+  *bit = 0;
+  if (upset_stage_ == 1 && voted_fresh_) {
+    upset_before_ = voted_last_;
+    upset_cycle_ = cycle_;
+    bool macro = voted_target_ != VOTED_NODE_CFG;
+    upset_port_word_ = macro ? repair_words_.at(voted_index_) : 0;
+    *copy = upset_copy_;
+    *bit = upset_bit_;
+    upset_stage_ = 2;
+  }
+  voted_fresh_ = false;
+}
+
+void Harness::dpi_voted_glitch(int macro) {
+  fail("repair_word[%d] changed while a copy of its voted register was upset", macro);
+}
+
+void Harness::check_upset() {
+  const VotedCopies& before = upset_before_;
+  const VotedCopies& during = upset_during_;
+  const VotedCopies& after = voted_last_;
+  char name[64];
+  snprintf(name, sizeof name, "%s of %s %d, copy %c", voted_name(voted_target_),
+           voted_target_ == VOTED_NODE_CFG ? "node" : "macro", voted_index_, 'a' + upset_copy_);
+  auto same = [](const uint32_t* x, const uint32_t* y) {
+    return std::equal(x, x + 4, y);
+  };
+  auto text = [](const uint32_t* x) {
+    char buffer[40];
+    snprintf(buffer, sizeof buffer, "%08x_%08x_%08x_%08x", x[3], x[2], x[1], x[0]);
+    return std::string(buffer);
+  };
+
+  // The copies agreed before the upset
+  const uint32_t* value = before.copy[0];
+  bool agreed = same(before.copy[1], value) && same(before.copy[2], value) && !before.disagree;
+  if (!check(agreed, "%s: copies or disagree not settled before the upset", name)) return;
+
+  // Only the upset copy moved, by one bit, and disagree rose
+  int flipped = 0;
+  for (int w = 0; w < 4; ++w)
+    flipped += __builtin_popcount(during.copy[upset_copy_][w] ^ value[w]);
+  check(flipped == 1, "%s: %d bits of the copy changed during the upset, expected 1 (%s, was %s)",
+        name, flipped, text(during.copy[upset_copy_]).c_str(), text(value).c_str());
+  for (int j = 0; j < 3; ++j) {
+    if (j == upset_copy_) continue;
+    check(same(during.copy[j], value), "%s: copy %c changed during the upset (%s, was %s)", name,
+          'a' + j, text(during.copy[j]).c_str(), text(value).c_str());
+  }
+  check(during.disagree, "%s: disagree low while the copies differ", name);
+
+  // One cycle later every copy holds the old value again
+  for (int j = 0; j < 3; ++j)
+    check(same(after.copy[j], value), "%s: copy %c is %s one cycle after the upset, expected %s",
+          name, 'a' + j, text(after.copy[j]).c_str(), text(value).c_str());
+  check(!after.disagree, "%s: disagree still high one cycle after the upset", name);
+  if (voted_target_ != VOTED_NODE_CFG)
+    check(repair_words_.at(voted_index_) == upset_port_word_,
+          "%s: repair_word moved from %016llx to %016llx", name,
+          static_cast<unsigned long long>(upset_port_word_),
+          static_cast<unsigned long long>(repair_words_.at(voted_index_)));
+  ++upsets_checked_;
+}
+
 }  // namespace cpn
 
 // ---------------------------------------------------------------------------
@@ -996,6 +1120,17 @@ void cpn_tb_func(int macro, const svBitVecVal* rdata, svBit bist_active, svBitVe
                  svBitVecVal* ecc) {
   harness().dpi_func(macro, rdata, bist_active, req, ecc);
 }
+
+void cpn_tb_voted_copies(int target, int index, const svBitVecVal* copy_a,
+                         const svBitVecVal* copy_b, const svBitVecVal* copy_c, svBit disagree) {
+  harness().dpi_voted_copies(target, index, copy_a, copy_b, copy_c, disagree);
+}
+
+void cpn_tb_voted_poll(int* target, int* index, int* copy, int* bit_index) {
+  harness().dpi_voted_poll(target, index, copy, bit_index);
+}
+
+void cpn_tb_voted_glitch(int macro) { harness().dpi_voted_glitch(macro); }
 
 void cpn_tb_repair_word(int macro, const svBitVecVal* word) {
   harness().dpi_repair_word(macro, static_cast<uint64_t>(word[0]) | static_cast<uint64_t>(word[1]) << 32);

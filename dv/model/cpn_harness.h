@@ -118,6 +118,21 @@ class Sender {
   std::map<int, size_t> record_entry_;
 };
 
+// Voted registers the testbench reads and upsets at their hierarchical paths
+enum VotedTarget {
+  VOTED_NONE = 0,
+  VOTED_NODE_CFG = 1,     // configuration of node k
+  VOTED_REPAIR_WORD = 2,  // repair word of macro m
+  VOTED_MODIFIED = 3,     // modified flag of macro m
+  VOTED_STATE = 4,        // spare pending and aged bits of macro m
+};
+
+// The three copies of one voted register as they stand before a clock edge
+struct VotedCopies {
+  uint32_t copy[3][4] = {};  // copy_a, copy_b, copy_c, bit 0 in the low bit of word 0
+  bool disagree = false;
+};
+
 // Per-cycle view of a functional macro port, for memory tests
 using FuncHook = std::function<void(int macro, const uint32_t* rdata, bool bist_active,
                                     uint32_t* req, uint32_t* ecc)>;
@@ -196,6 +211,18 @@ class Harness {
   void on_func(FuncHook hook) { func_hook_ = std::move(hook); }
   void on_cycle(std::function<void()> hook) { cycle_hooks_.push_back(std::move(hook)); }
 
+  // Voted registers. The testbench reports the copies of the watched register at every
+  // edge. start_upset inverts one bit (taken modulo the register's width) of one copy for
+  // part of the next cycle, and the harness then checks that only that copy changed, that
+  // disagree rose, and that the copies agree on the old value again one cycle later. For a
+  // macro's register it also checks that repair_word did not move. Returns false while
+  // another upset is in progress.
+  void watch_voted(int target, int index);
+  bool start_upset(int copy, int bit);
+  bool upset_busy() const { return upset_stage_ != 0; }
+  uint64_t upsets_checked() const { return upsets_checked_; }
+  static const char* voted_name(int target);
+
   // TAP and registers (REG_ACCESS through the TAP, one request at a time)
   TapDriver& tap();
   bool tap_wait();  // until every queued TAP step has run
@@ -230,6 +257,10 @@ class Harness {
   void dpi_func(int macro, const uint32_t* rdata, bool bist_active, uint32_t* req,
                 uint32_t* ecc);
   void dpi_repair_word(int macro, uint64_t word);
+  void dpi_voted_copies(int target, int index, const uint32_t* copy_a, const uint32_t* copy_b,
+                        const uint32_t* copy_c, bool disagree);
+  void dpi_voted_poll(int* target, int* index, int* copy, int* bit);
+  void dpi_voted_glitch(int macro);
   int dpi_finish();
 
   // Test body entry, used by the coroutine
@@ -244,6 +275,7 @@ class Harness {
   void on_response(const RxPacket& packet);
   void end_run();
   std::vector<uint32_t> build_words(const TxPacket& packet, TxRecord& record);
+  void check_upset();
 
   TbConfig cfg_;
   std::string test_name_;
@@ -317,6 +349,20 @@ class Harness {
   bool func_traffic_ = false;
   FuncHook func_hook_;
   std::vector<std::function<void()>> cycle_hooks_;
+
+  // Voted registers
+  int voted_target_ = VOTED_NONE;
+  int voted_index_ = 0;
+  VotedCopies voted_last_;
+  bool voted_fresh_ = false;  // voted_last_ is of the watched register at this edge
+  int upset_stage_ = 0;       // 1 requested, 2 forced, 3 waiting for the correction
+  int upset_copy_ = 0;
+  int upset_bit_ = 0;
+  uint64_t upset_cycle_ = 0;
+  uint64_t upset_port_word_ = 0;
+  VotedCopies upset_before_;
+  VotedCopies upset_during_;
+  uint64_t upsets_checked_ = 0;
 
   struct Bitbang;
   std::unique_ptr<Bitbang> bitbang_;

@@ -17,6 +17,7 @@ void LinkModel::reset() {
   body_.clear();
   hunting_ = false;
   hunt_discarded_ = 0;
+  last_accepted_ = false;
   expected_seq_ = 0;
   drops_.clear();
   ordered_.clear();
@@ -53,7 +54,12 @@ void LinkModel::header_found() {
     error.type = PKT_ERROR;
     error.cause = CAUSE_HEADER;
     error.discarded = hunt_discarded_;
-    error.check_expected = false;
+
+    // The expected number is taken when this header passes. The verdict of the packet
+    // before the hunt can still be on its way then (an RS body), so that packet may or
+    // may not be counted yet.
+    error.expected = expected_seq_;
+    error.expected_low = last_accepted_ ? (expected_seq_ - 1) & 0xFFFF : expected_seq_;
     error.what = "ERROR HEADER after a hunt";
     drops_.push_back(error);
     ++dropped_;
@@ -167,11 +173,13 @@ void LinkModel::packet_done() {
     cause = CAUSE_SEQ;
   if (cause != CAUSE_NONE) {
     expect_drop(header, cause);
+    last_accepted_ = false;
     return;
   }
 
   // Accept, then ask the unit models for the outcome
   expected_seq_ = (expected_seq_ + 1) & 0xFFFF;
+  last_accepted_ = true;
   ++accepted_;
   Packet packet;
   packet.header = header;
@@ -239,6 +247,15 @@ bool LinkModel::on_response(const RxPacket& packet) {
                  packet.payload.size() == 2;
     if (want.cause == CAUSE_HEADER) {
       match = match && error.seq == 0 && error.type == 0;
+      uint32_t above_low = (error.expected - want.expected_low) & 0xFFFF;
+      uint32_t span = (want.expected - want.expected_low) & 0xFFFF;
+      if (above_low > span) {
+        snprintf(text, sizeof text,
+                 "link: ERROR HEADER carries expected number %u, model %u to %u", error.expected,
+                 want.expected_low, want.expected);
+        reporter_(text);
+        match = false;
+      }
       if (error.discarded != want.discarded) {
         snprintf(text, sizeof text,
                  "link: ERROR HEADER reports %u words discarded while hunting, model %u",

@@ -19,6 +19,7 @@ struct ExpectedResponse {
   int cause = CAUSE_NONE;
   uint32_t seq = 0;
   uint32_t expected = 0;
+  uint32_t expected_low = 0;  // HEADER: lowest number allowed, see header_found
   uint32_t packet_type = 0;
   uint32_t written = 0;
   uint32_t skipped = 0;
@@ -92,6 +93,7 @@ class LinkModel {
   Header aborted_header_;
   uint32_t hunt_discarded_ = 0;
   bool hunting_ = false;
+  bool last_accepted_ = false;  // the latest verdict accepted its packet
   uint32_t expected_seq_ = 0;
   uint32_t length_limit_ = MAX_PAYLOAD_WORDS;
   uint64_t accepted_ = 0;

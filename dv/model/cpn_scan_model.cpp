@@ -329,9 +329,9 @@ void ScanBench::take_frames(bool pattern_complete) {
       shift.out = model_cores_[k].scan_out();
       host.queue.push_back(shift);
 
-      // Compare under mask; channels without a port read zero
+      // Compare under mask; channels at and above the core's own are not compared
       if (node.compare) {
-        uint32_t xor_vector = (shift.out ^ expect) & mask & width_mask(w);
+        uint32_t xor_vector = (shift.out ^ expect) & mask & width_mask(w) & channel_mask;
         if (xor_vector) {
           ++failing_shifts_;
           sticky_ |= 1ull << k;

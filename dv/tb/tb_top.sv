@@ -21,6 +21,16 @@ module tb_top;
   localparam int ECC_BITS = $bits(cpn_ecc_event_t);
   localparam int REPAIR_BITS = $bits(cpn_repair_word_t);
 
+  // Voted registers, as the harness numbers them
+  localparam int VOTED_BITS = 128;
+  localparam int VOTED_NONE = 0;
+  localparam int VOTED_NODE_CFG = 1;
+  localparam int VOTED_REPAIR_WORD = 2;
+  localparam int VOTED_MODIFIED = 3;
+  localparam int VOTED_STATE = 4;
+  localparam int NODE_CFG_BITS = $bits(cpn_node_cfg_t);
+  localparam int STATE_BITS = 8;
+
   import "DPI-C" function void cpn_tb_config(
     input int cfg_sel,
     input int build,
@@ -92,6 +102,21 @@ module tb_top;
     input int macro,
     input bit [REPAIR_BITS-1:0] word
   );
+  import "DPI-C" function void cpn_tb_voted_copies(
+    input int target,
+    input int index,
+    input bit [VOTED_BITS-1:0] copy_a,
+    input bit [VOTED_BITS-1:0] copy_b,
+    input bit [VOTED_BITS-1:0] copy_c,
+    input bit disagree
+  );
+  import "DPI-C" function void cpn_tb_voted_poll(
+    output int target,
+    output int index,
+    output int copy,
+    output int bit_index
+  );
+  import "DPI-C" function void cpn_tb_voted_glitch(input int macro);
   import "DPI-C" function void sram_access(
     input int macro,
     input bit en,
@@ -148,6 +173,20 @@ module tb_top;
   cpn_repair_word_t                     last_repair_word   [MACROS];
   bit                                   first_edge;
 
+  // Copies of the voted registers, read through hierarchical references
+  logic             [   VOTED_BITS-1:0] node_copy          [ NODES] [3];
+  logic                                 node_disagree      [ NODES];
+  logic             [   VOTED_BITS-1:0] word_copy          [MACROS] [3];
+  logic                                 word_disagree      [MACROS];
+  logic             [   VOTED_BITS-1:0] modified_copy      [MACROS] [3];
+  logic                                 modified_disagree  [MACROS];
+  logic             [   VOTED_BITS-1:0] state_copy         [MACROS] [3];
+  logic                                 state_disagree     [MACROS];
+  int                                   voted_target;
+  int                                   voted_index;
+  int                                   upset_copy;
+  int                                   upset_bit;
+
   cpn_top_ground #(
       .CFG(CFG)
   ) dut (
@@ -198,6 +237,10 @@ module tb_top;
     tp_out_ready = 1'b0;
     tck = 1'b0;
     first_edge = 1'b1;
+    voted_target = VOTED_NONE;
+    voted_index = 0;
+    upset_copy = -1;
+    upset_bit = 0;
     trst_n = 1'b1;
     tms = 1'b1;
     tdi = 1'b0;
@@ -253,6 +296,31 @@ module tb_top;
     bit func_traffic;
     int done;
 
+    // Report the watched voted register as it stands before this edge
+    case (voted_target)
+      VOTED_NODE_CFG:
+      if (voted_index < NODES)
+        cpn_tb_voted_copies(voted_target, voted_index, node_copy[voted_index][0],
+                            node_copy[voted_index][1], node_copy[voted_index][2],
+                            node_disagree[voted_index] === 1'b1);
+      VOTED_REPAIR_WORD:
+      if (voted_index < MACROS)
+        cpn_tb_voted_copies(voted_target, voted_index, word_copy[voted_index][0],
+                            word_copy[voted_index][1], word_copy[voted_index][2],
+                            word_disagree[voted_index] === 1'b1);
+      VOTED_MODIFIED:
+      if (voted_index < MACROS)
+        cpn_tb_voted_copies(voted_target, voted_index, modified_copy[voted_index][0],
+                            modified_copy[voted_index][1], modified_copy[voted_index][2],
+                            modified_disagree[voted_index] === 1'b1);
+      VOTED_STATE:
+      if (voted_index < MACROS)
+        cpn_tb_voted_copies(voted_target, voted_index, state_copy[voted_index][0],
+                            state_copy[voted_index][1], state_copy[voted_index][2],
+                            state_disagree[voted_index] === 1'b1);
+      default: ;
+    endcase
+
     // Exchange scan pins with the core models
     for (int k = 0; k < NODES; k++) begin
       scan_in_bits = '0;
@@ -307,6 +375,9 @@ module tb_top;
     tp_in_data <= next_in_data;
     tp_out_ready <= next_out_ready;
 
+    // Take the register to watch and any upset for the coming falling edge
+    cpn_tb_voted_poll(voted_target, voted_index, upset_copy, upset_bit);
+
     // Functional traffic, only while a test asks for it
     for (int m = 0; m < MACROS; m++) begin
       if (func_traffic) begin
@@ -323,6 +394,117 @@ module tb_top;
     if (done != 0) begin
       if (cpn_tb_finish() != 0) $fatal(1, "test %s failed", test_name);
       $finish;
+    end
+  end
+
+  // Voted copies of every node. An upset inverts one bit of one copy from the falling edge
+  // for a quarter cycle. Released, the copy keeps the inverted bit until the next rising
+  // edge reloads it from the majority.
+  for (genvar k = 0; k < NODES; k++) begin : g_node_voted
+    cpn_node_cfg_t upset_value;
+
+    assign node_copy[k][0]  = VOTED_BITS'(dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a);
+    assign node_copy[k][1]  = VOTED_BITS'(dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b);
+    assign node_copy[k][2]  = VOTED_BITS'(dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c);
+    assign node_disagree[k] = dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.disagree;
+
+    always @(negedge clk) begin
+      if (voted_target == VOTED_NODE_CFG && voted_index == k && upset_copy >= 0) begin
+        upset_value = cpn_node_cfg_t'(node_copy[k][upset_copy][NODE_CFG_BITS-1:0] ^
+                                      (NODE_CFG_BITS'(1) << (upset_bit % NODE_CFG_BITS)));
+        case (upset_copy)
+          0: force dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a = upset_value;
+          1: force dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b = upset_value;
+          default: force dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c = upset_value;
+        endcase
+        #(CLK_HALF_PS / 2);
+        case (upset_copy)
+          0: release dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a;
+          1: release dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b;
+          default: release dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c;
+        endcase
+      end
+    end
+  end
+
+  // Voted copies of every macro: repair word, modified flag and spare state
+  for (genvar m = 0; m < MACROS; m++) begin : g_macro_voted
+    cpn_repair_word_t upset_word;
+    logic upset_modified;
+    logic [STATE_BITS-1:0] upset_state;
+    bit upset_open;
+
+    assign word_copy[m][0] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a);
+    assign word_copy[m][1] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b);
+    assign word_copy[m][2] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c);
+    assign word_disagree[m] = dut.u_core.g_wrap[m].u_wrap.u_word_reg.disagree;
+    assign modified_copy[m][0] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a);
+    assign modified_copy[m][1] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b);
+    assign modified_copy[m][2] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c);
+    assign modified_disagree[m] = dut.u_core.g_wrap[m].u_wrap.u_modified_reg.disagree;
+    assign state_copy[m][0] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a);
+    assign state_copy[m][1] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b);
+    assign state_copy[m][2] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c);
+    assign state_disagree[m] = dut.u_core.g_wrap[m].u_wrap.u_state_reg.disagree;
+
+    // Report any move of the port while a copy is upset
+    always @(repair_word[m]) begin
+      if (upset_open) cpn_tb_voted_glitch(m);
+    end
+
+    always @(negedge clk) begin
+      if (voted_target != VOTED_NODE_CFG && voted_index == m && upset_copy >= 0) begin
+        upset_open = 1'b1;
+        case (voted_target)
+          VOTED_REPAIR_WORD: begin
+            upset_word = cpn_repair_word_t'(word_copy[m][upset_copy][REPAIR_BITS-1:0] ^
+                                            (REPAIR_BITS'(1) << (upset_bit % REPAIR_BITS)));
+            case (upset_copy)
+              0: force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a = upset_word;
+              1: force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b = upset_word;
+              default: force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c = upset_word;
+            endcase
+            #(CLK_HALF_PS / 2);
+            case (upset_copy)
+              0: release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a;
+              1: release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b;
+              default: release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c;
+            endcase
+          end
+          VOTED_MODIFIED: begin
+            upset_modified = ~modified_copy[m][upset_copy][0];
+            case (upset_copy)
+              0: force dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a = upset_modified;
+              1: force dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b = upset_modified;
+              default: force dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c = upset_modified;
+            endcase
+            #(CLK_HALF_PS / 2);
+            case (upset_copy)
+              0: release dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a;
+              1: release dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b;
+              default: release dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c;
+            endcase
+          end
+          VOTED_STATE: begin
+            upset_state = state_copy[m][upset_copy][STATE_BITS-1:0] ^
+                          (STATE_BITS'(1) << (upset_bit % STATE_BITS));
+            case (upset_copy)
+              0: force dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a = upset_state;
+              1: force dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b = upset_state;
+              default: force dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c = upset_state;
+            endcase
+            #(CLK_HALF_PS / 2);
+            case (upset_copy)
+              0: release dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a;
+              1: release dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b;
+              default: release dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c;
+            endcase
+          end
+          default: ;
+        endcase
+        #1;
+        upset_open = 1'b0;
+      end
     end
   end
 

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <memory>
 #include <set>
 
 #include "../model/cpn_harness.h"
@@ -144,10 +145,58 @@ CPN_TEST(mem_repair_crc_drop) {
   }
 }
 
-// An upset in one copy of a voted repair register under traffic
+// Upsets in one copy of the repair word, modified flag and spare state under functional
+// traffic. The steering and repair_word must not move, and each copy is reloaded at the
+// next edge.
 CPN_TEST(mem_repair_upset) {
-  h.fail("the specification names no hierarchical path for a copy of a repair register, so no "
-         "upset can be forced");
+  MemBench bench(h);
+  h.set_watchdog(400000);
+  h.check(bench.boot(), "boot load ends");
+  std::vector<std::pair<int, uint64_t>> entries;
+  for (int m = 0; m < bench.macros(); ++m) entries.push_back({m, inject_repairable(bench, m)});
+  bench.repair(entries);
+  for (int m = 0; m < bench.macros(); ++m) {
+    for (int round = 0; round < 3; ++round)
+      bench.queue_fill_and_check(m, traffic_addresses(bench, m, 200));
+  }
+  const size_t changes_before = bench.word_changes().size();
+
+  // Inject from a cycle hook while run_traffic waits. The hook outlives the test body, so
+  // its state is shared and switched off at the end.
+  struct Plan {
+    bool active = true;
+    int made = 0;
+    uint64_t next = 0;
+  };
+  auto plan = std::make_shared<Plan>();
+  const int macros = bench.macros();
+  const int targets[3] = {VOTED_REPAIR_WORD, VOTED_MODIFIED, VOTED_STATE};
+  h.on_cycle([&h, plan, macros, targets] {
+    if (!plan->active || h.upset_busy() || h.cycle() < plan->next) return;
+    int target = targets[plan->made % 3];
+    h.watch_voted(target, static_cast<int>(h.random(macros)));
+    if (h.start_upset(static_cast<int>(h.random(3)), static_cast<int>(h.random(1 << 16)))) {
+      ++plan->made;
+      plan->next = h.cycle() + 6 + h.random(20);
+    }
+  });
+  h.info("running functional traffic with upsets");
+  bool ok = bench.run_traffic(200000);
+  plan->active = false;
+  h.wait_until([&h] { return !h.upset_busy(); }, 100, "the last upset check");
+  h.watch_voted(VOTED_NONE, 0);
+  h.info("%d upsets, %lu checked, %llu reads and %llu raw accesses checked", plan->made,
+         static_cast<unsigned long>(h.upsets_checked()),
+         static_cast<unsigned long long>(bench.reads_checked()),
+         static_cast<unsigned long long>(bench.raw_checked()));
+  h.check(ok, "functional reads and raw accesses under upsets match the model");
+  h.check(plan->made >= 30, "only %d upsets were made under traffic", plan->made);
+  h.check(h.upsets_checked() == static_cast<uint64_t>(plan->made), "%lu of %d upsets checked",
+          static_cast<unsigned long>(h.upsets_checked()), plan->made);
+  h.check(bench.word_changes().size() == changes_before, "repair_word changed %zu times",
+          bench.word_changes().size() - changes_before);
+  bench.check_repair_words("after the upsets");
+  for (int m = 0; m < bench.macros(); ++m) bench.check_repair_register(m, "after the upsets");
 }
 
 // REPAIR sent in the first cycles after reset takes effect after the boot load

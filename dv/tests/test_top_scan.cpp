@@ -316,11 +316,35 @@ CPN_TEST(mbx_limits) {
   scan.finish(200000);
 }
 
-// An upset in one copy of a node configuration while streaming. The testbench forces it at
-// the copy's hierarchical path, which the specification does not give yet.
+// Upsets in one copy of a node configuration while streaming. Every shift, capture window
+// and failure log is still checked against the model, and the copies are read back.
 CPN_TEST(scan_config_upset) {
-  h.fail("the specification names no hierarchical path for a copy of a node configuration, so no "
-         "upset can be forced");
+  ScanSession scan(h);
+  const int nodes = h.cfg().num_nodes;
+  const int frames = 12;
+  for (int k = 0; k < nodes; ++k) scan.set_all_chains(k, frames - k % 3);
+  scan.configure_all(frames, frames, true, 32, true);
+  h.sender().flush(50000);
+
+  h.info("streaming 80 patterns with upsets in the node configurations");
+  scan.add_patterns(80, 0.02, 0.05);
+  scan.send_stream(0, TxPacket(), nullptr, 96);
+  int upsets = 0;
+  while (!(h.sender().all_sent() && h.scan().idle()) && upsets < 400) {
+    h.watch_voted(VOTED_NODE_CFG, static_cast<int>(h.random(nodes)));
+    h.cycles(2 + h.random(30));
+    if (!h.start_upset(static_cast<int>(h.random(3)), static_cast<int>(h.random(1 << 16)))) break;
+    if (!h.wait_until([&h] { return !h.upset_busy(); }, 100, "the upset check")) break;
+    ++upsets;
+  }
+  h.watch_voted(VOTED_NONE, 0);
+  scan.finish(400000);
+  h.info("%d upsets, %lu checked, %lu shifts checked", upsets,
+         static_cast<unsigned long>(h.upsets_checked()),
+         static_cast<unsigned long>(h.scan().shifts_seen()));
+  h.check(upsets >= 40, "only %d upsets were made while streaming", upsets);
+  h.check(h.upsets_checked() == static_cast<uint64_t>(upsets), "%lu of %d upsets checked",
+          static_cast<unsigned long>(h.upsets_checked()), upsets);
 }
 
 // CONFIG corner rules: nodes out of range, a node named twice, a trailing partial record,
@@ -357,6 +381,12 @@ CPN_TEST(scan_config_rules) {
     config.payload = payload;
     config.ack_req = true;
     h.sender().queue(config);
+
+    // A zero-word STREAM between patterns is applied and changes nothing
+    TxPacket nothing;
+    nothing.type = PKT_STREAM;
+    nothing.ack_req = true;
+    h.sender().queue(nothing);
     h.sender().flush(100000);
     scan.gen.set_config(h.scan().config());
     h.info("round %d: P = %d, F = %d", round, h.scan().config().frames, h.scan().config().frame_bits);
@@ -380,6 +410,12 @@ CPN_TEST(scan_config_rules) {
   stream.type = PKT_STREAM;
   stream.payload = {1, 2};
   h.sender().queue(stream);
+
+  // With no host active, a zero-word STREAM is refused too
+  TxPacket nothing;
+  nothing.type = PKT_STREAM;
+  nothing.ack_req = true;
+  h.sender().queue(nothing);
   scan.finish(100000);
 }
 
