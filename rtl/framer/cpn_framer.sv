@@ -65,9 +65,21 @@ module cpn_framer
   cpn_src_e                       cur_src;
   cpn_src_e                       last_grant;
   logic          [    WORD_W-1:0] word0;
+  logic          [           7:0] word0_crc;
+  logic          [           7:0] port_crc_high;
+  logic          [           7:0] mailbox_crc_high;
   logic                           hunt_pending          [2];
   logic          [    HUNT_W-1:0] hunt_count            [2];
   logic                           discard_hunt;
+  logic                           hunt_cleared          [2];
+  logic          [    HUNT_W-1:0] hunt_words            [2];
+  logic                           hunt_abort;
+  logic                           hunt_check;
+  logic                           hunt_mark;
+  logic                           hunt_step;
+  logic                           hunt_two;
+  logic          [    HUNT_W-1:0] hunt_plus_one         [2];
+  logic          [    HUNT_W-1:0] hunt_plus_two         [2];
 
   // Body framing
   logic                           body_rs;
@@ -98,6 +110,7 @@ module cpn_framer
   logic                           first_last;
   logic                           in_ready;
   logic                           take;
+  logic                           header_take;
 
   // Header check
   logic          [          63:0] header;
@@ -184,10 +197,18 @@ module cpn_framer
   assign header = {word0, sel_data};
   assign hdr = cpn_hdr_t'(header);
 
+  // Compute the share of word 0 in the header CRC-8 as the word is taken,
+  // so that only word 1 is left to the check
+  assign port_crc_high = cpn_crc8({port_data, 24'h0});
+  assign mailbox_crc_high = cpn_crc8({mbx_data, 24'h0});
+
   cpn_hdr_check #(
       .CFG(CFG)
   ) u_hdr_check (
-      .header(header),
+      .word0(word0),
+      .word0_crc(word0_crc),
+      .port_word(port_data),
+      .mailbox_word(mbx_data),
       .src(cur_src),
       .header_ok(header_ok),
       .early_cause(early_cause),
@@ -236,6 +257,18 @@ module cpn_framer
   end
 
   assign take = sel_valid && in_ready;
+
+  // Repeat the take of the header and discard states without the body terms,
+  // which keeps the codeword logic off the header registers
+  always_comb begin
+    case (state)
+      S_HDR0:  header_take = sel_valid && active;
+      S_HDR1:  header_take = sel_valid && info_ready;
+      S_BODY:  header_take = 1'b0;
+      default: header_take = sel_valid;
+    endcase
+  end
+
   assign port_ready = active && (abort || (sel_src == SRC_PORT && in_ready));
   assign mbx_ready = sel_src == SRC_MAILBOX && in_ready;
 
@@ -247,14 +280,17 @@ module cpn_framer
       (body_fill ? 1'b1 : sel_valid) && (!cw_start || cw_room);
   assign dec_in_first = cw_start;
   assign dec_in_last = !cw_start && cw_left == '0 && par_left == 4'd1;
-  assign bypass_push = advance && !body_skip && !body_rs;
+  // Spell out the bypass push, which enables every entry of the body queue,
+  // so that it stays clear of the codeword logic
+  assign bypass_push = (state == S_BODY) && !body_skip && !body_rs && bypass_ok &&
+      avail_words != '0 && (body_fill || sel_valid);
   assign admit_valid = advance && !body_skip && (!body_rs || cw_start);
   assign admit_words = body_rs ? {1'b0, cw_words} : 7'd1;
 
   // Queue the packet for its verdict once its header passes
-  assign header_fault = (state == S_HDR1) && take && !header_ok && !hunt_pending[cur_src] ||
-      (state == S_HDR0) && take && first_last && !hunt_pending[grant];
-  assign info_push = (state == S_HDR1) && take && header_ok;
+  assign header_fault = (state == S_HDR1) && header_take && !header_ok && !hunt_pending[cur_src] ||
+      (state == S_HDR0) && header_take && first_last && !hunt_pending[grant];
+  assign info_push = (state == S_HDR1) && header_take && header_ok;
 
   always_comb begin
     info_entry.desc.ptype = hdr.ptype;
@@ -286,17 +322,87 @@ module cpn_framer
     return sum[HUNT_W] ? '1 : sum[HUNT_W-1:0];
   endfunction
 
+  // Decide the hunt step of the source in the header window
+  always_comb begin
+    hunt_abort = 1'b0;
+    hunt_check = 1'b0;
+    hunt_mark  = 1'b0;
+    hunt_step  = 1'b0;
+    hunt_two   = 1'b0;
+    case (state)
+      S_HDR0: begin
+        hunt_mark = header_take && first_last;
+        hunt_step = header_take && first_last;
+      end
+      S_HDR1: begin
+        hunt_abort = cur_src == SRC_PORT && abort;
+        hunt_check = header_take;
+        hunt_step  = header_take;
+        hunt_two   = sel_has_last;
+      end
+      S_BODY:  ;
+      default: hunt_step = !(cur_src == SRC_PORT && abort) && header_take && discard_hunt;
+    endcase
+  end
+
+  // Add to both counts ahead of the source select
+  always_comb begin
+    for (int source = 0; source < 2; source++) begin
+      hunt_count[source] = hunt_cleared[source] ? '0 : hunt_words[source];
+      hunt_plus_one[source] = add_hunt(hunt_count[source], HUNT_W'(1));
+      hunt_plus_two[source] = add_hunt(hunt_count[source], HUNT_W'(2));
+    end
+  end
+
+  // Count hunted words. A passed header clears the count through a flag,
+  // which leaves only the flag and the pending bit behind the header check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source < 2; source++) begin
+        hunt_pending[source] <= 1'b0;
+        hunt_cleared[source] <= 1'b1;
+        hunt_words[source]   <= '0;
+      end
+    end else begin
+      for (int source = 0; source < 2; source++) begin
+        if (sel_src == cpn_src_e'(source)) begin
+          if (hunt_abort) begin
+            hunt_pending[source] <= 1'b0;
+            hunt_cleared[source] <= 1'b1;
+          end else begin
+            if (hunt_step) begin
+              hunt_words[source]   <= hunt_two ? hunt_plus_two[source] : hunt_plus_one[source];
+              hunt_cleared[source] <= 1'b0;
+            end
+            if (hunt_check) begin
+              hunt_pending[source] <= !header_ok;
+              hunt_cleared[source] <= header_ok;
+            end else if (hunt_mark) begin
+              hunt_pending[source] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the last word taken in the header window with its CRC-8 share
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word0 <= '0;
+      word0_crc <= '0;
+    end else if (header_take && (state == S_HDR0 || state == S_HDR1)) begin
+      word0 <= (state == S_HDR0) ? first_data : sel_data;
+      word0_crc <= (sel_src == SRC_MAILBOX) ? mailbox_crc_high : port_crc_high;
+    end
+  end
+
   // Ingress state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= S_HDR0;
       cur_src <= SRC_PORT;
       last_grant <= SRC_MAILBOX;
-      word0 <= '0;
-      hunt_pending[0] <= 1'b0;
-      hunt_pending[1] <= 1'b0;
-      hunt_count[0] <= '0;
-      hunt_count[1] <= '0;
       discard_hunt <= 1'b0;
       body_rs <= 1'b0;
       body_skip <= 1'b0;
@@ -313,16 +419,10 @@ module cpn_framer
       case (state)
         // First header word
         S_HDR0: begin
-          if (take) begin
+          if (header_take) begin
             cur_src <= grant;
             last_grant <= grant;
-            word0 <= first_data;
-            if (first_last) begin
-              hunt_pending[grant] <= 1'b1;
-              hunt_count[grant]   <= add_hunt(hunt_count[grant], HUNT_W'(1));
-            end else begin
-              state <= S_HDR1;
-            end
+            if (!first_last) state <= S_HDR1;
           end
         end
 
@@ -330,52 +430,28 @@ module cpn_framer
         S_HDR1: begin
           if (cur_src == SRC_PORT && abort) begin
             state <= S_HDR0;
-            hunt_pending[SRC_PORT] <= 1'b0;
-            hunt_count[SRC_PORT] <= '0;
-          end else if (take) begin
-            if (header_ok) begin
-              hunt_pending[cur_src] <= 1'b0;
-              hunt_count[cur_src] <= '0;
-              body_rs <= hdr.rs;
-              body_t <= hdr_t;
-              body_dw <= hdr_dw;
-              body_pw <= hdr_pw;
-              body_left <= BODY_W'(hdr.length) + BODY_W'(1);
-              cw_left <= '0;
-              par_left <= '0;
-              body_has_last <= sel_has_last;
-              body_fill <= 1'b0;
-              body_skip <= 1'b0;
-              late_cause <= CAUSE_NONE;
-              discard_hunt <= 1'b0;
-              if (early_cause != CAUSE_NONE) begin
-                // Skip the body by its length, or to the last marker
-                if (!sel_has_last) begin
-                  state <= S_BODY;
-                  body_skip <= 1'b1;
-                end else if (sel_last) begin
-                  state <= S_HDR0;
-                end else begin
-                  state <= S_DISCARD;
-                end
-              end else begin
-                state <= S_BODY;
-                if (sel_has_last && sel_last) begin
-                  body_fill  <= 1'b1;
-                  late_cause <= CAUSE_FRAMING;
-                end
-              end
-            end else if (!sel_has_last) begin
-              // Hunt word by word
-              hunt_pending[cur_src] <= 1'b1;
-              hunt_count[cur_src] <= add_hunt(hunt_count[cur_src], HUNT_W'(1));
-              word0 <= sel_data;
-            end else begin
-              // Drop the rest of the packet
-              hunt_pending[cur_src] <= 1'b1;
-              hunt_count[cur_src] <= add_hunt(hunt_count[cur_src], HUNT_W'(2));
-              discard_hunt <= 1'b1;
+          end else if (header_take) begin
+            // Load the body framing on every header, passed or not, because
+            // only S_BODY reads it. This keeps the header check off its enables.
+            body_rs <= hdr.rs;
+            body_t <= hdr_t;
+            body_dw <= hdr_dw;
+            body_pw <= hdr_pw;
+            body_left <= BODY_W'(hdr.length) + BODY_W'(1);
+            cw_left <= '0;
+            par_left <= '0;
+            body_has_last <= sel_has_last;
+            body_skip <= early_cause != CAUSE_NONE && !sel_has_last;
+            body_fill <= early_cause == CAUSE_NONE && sel_has_last && sel_last;
+            late_cause <= (early_cause == CAUSE_NONE && sel_has_last && sel_last) ?
+                CAUSE_FRAMING : CAUSE_NONE;
+            discard_hunt <= !header_ok;
+
+            // Skip the body by its length or to the last marker, or hunt word by word
+            if (sel_has_last && (!header_ok || early_cause != CAUSE_NONE)) begin
               state <= sel_last ? S_HDR0 : S_DISCARD;
+            end else if (header_ok) begin
+              state <= S_BODY;
             end
           end
         end
@@ -417,10 +493,7 @@ module cpn_framer
         default: begin
           if (cur_src == SRC_PORT && abort) begin
             state <= S_HDR0;
-          end else if (take) begin
-            if (discard_hunt) begin
-              hunt_count[cur_src] <= add_hunt(hunt_count[cur_src], HUNT_W'(1));
-            end
+          end else if (header_take) begin
             if (sel_last) begin
               state <= S_HDR0;
               discard_hunt <= 1'b0;
@@ -527,6 +600,8 @@ module cpn_framer
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_in_valid && !dec_in_ready |=> dec_in_valid)
   else $error("cpn_framer: decoder input dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) state != S_BODY |-> header_take == take)
+  else $error("cpn_framer: header take differs from the take");
   assert property (@(posedge clk) disable iff (!rst_n) port_ready && mbx_ready |-> abort)
   else $error("cpn_framer: both sources taken in one cycle");
 

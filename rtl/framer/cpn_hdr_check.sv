@@ -5,7 +5,10 @@ module cpn_hdr_check
 #(
     parameter cpn_cfg_t CFG = CPN_CFG_DEFAULT
 ) (
-    input  logic       [63:0] header,
+    input  logic       [31:0] word0,
+    input  logic       [ 7:0] word0_crc,
+    input  logic       [31:0] port_word,
+    input  logic       [31:0] mailbox_word,
     input  cpn_src_e          src,
     output logic              header_ok,
     output cpn_cause_e        early_cause,
@@ -18,6 +21,9 @@ module cpn_hdr_check
   localparam int unsigned MAILBOX_LIMIT_RS_OFF = MAILBOX_WORDS - 3;
 
   cpn_hdr_t             hdr;
+  logic                 word0_ok;
+  logic                 port_ok;
+  logic                 mailbox_ok;
   logic     [      5:0] data_words_table   [T_MAX];
   logic     [      3:0] parity_words_table [T_MAX];
   logic     [LEN_W-1:0] mailbox_limit_table[T_MAX];
@@ -71,8 +77,19 @@ module cpn_hdr_check
     assign mailbox_limit_table[index] = LEN_W'(mailbox_max_length(index + 1));
   end
 
-  assign hdr = cpn_hdr_t'(header);
-  assign header_ok = cpn_hdr_ok(hdr);
+  // Check the second word of both sources and pick one last
+  function automatic logic word1_ok(input logic [31:0] word, input logic [7:0] crc_high);
+    logic [7:0] crc;
+    crc = crc_high ^ cpn_crc8({32'h0, word[31:8]});
+    return word[15:8] == '0 && word[7:0] == crc;
+  endfunction
+
+  // The fields of word 0 are registered, only word 1 arrives with the check
+  assign hdr = cpn_hdr_t'({word0, 32'h0});
+  assign word0_ok = hdr.sync == SYNC_BYTE && hdr.reserved0 == '0;
+  assign port_ok = word1_ok(port_word, word0_crc);
+  assign mailbox_ok = word1_ok(mailbox_word, word0_crc);
+  assign header_ok = word0_ok && (src == SRC_MAILBOX ? mailbox_ok : port_ok);
 
   // Pick the codeword shape of this packet
   assign rs_t = {1'b0, hdr.t_minus1} + 5'd1;
@@ -104,7 +121,7 @@ module cpn_hdr_check
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ok;
-  assign unused_ok = ^{mailbox_limit, hdr.seq, hdr.ack_req};
+  assign unused_ok = ^{mailbox_limit, hdr.seq, hdr.ack_req, hdr.reserved1, hdr.crc8};
   // verilator lint_on UNUSEDSIGNAL
 
   // Check the outputs stay in range. Inputs are unknown before the first

@@ -103,6 +103,7 @@ module cpn_verdict
   logic                             crc_init;
   logic                             crc_valid;
   logic          [      WORD_W-1:0] crc_data;
+  logic          [      WORD_W-1:0] header_word;
   logic          [      WORD_W-1:0] crc_value;
 
   // Verdict of the head packet
@@ -205,13 +206,16 @@ module cpn_verdict
   );
 
   assign head_src = head.desc.src;
-  assign seq_ok   = head.desc.seq == expected_seq[head_src];
+  assign seq_ok = head.desc.seq == expected_seq[head_src];
+
+  // Feed the CRC the two header words, then the body
+  assign header_word = (state == V_HDR1) ? head.header[31:0] : head.header[63:32];
+  assign crc_data = (state == V_BODY) ? body_head.data : header_word;
 
   // Step through the head packet
   always_comb begin
     crc_init = 1'b0;
     crc_valid = 1'b0;
-    crc_data = head.header[63:32];
     body_pop = 1'b0;
     info_pop = 1'b0;
     tail_pop = 1'b0;
@@ -237,10 +241,8 @@ module cpn_verdict
       end
       V_HDR1: begin
         crc_valid = 1'b1;
-        crc_data  = head.header[31:0];
       end
       default: begin
-        crc_data = body_head.data;
         if (body_valid) begin
           body_pop = 1'b1;
           if (words_left != BODY_W'(1)) begin
