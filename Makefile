@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc)
 
 UNIT_TESTS :=
 TOP_TESTS :=
-MUTANT_UNITS :=
+MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers
 
 include tools/tools.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))

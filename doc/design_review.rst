@@ -29,7 +29,7 @@ Findings
      - The sequence number is compared at the verdict, in packet order,
        against the committed expected number, which only accepted packets
        advance.
-     - to be filled
+     - ``rs_uncorrectable_r1`` (top), ``rs_uncorrectable_then_next`` (packet path), and ``measure_stream_rs16`` for 84%
    * - R2
      - Ground build, an RS packet at t = 16 followed at once by an RS-off
        packet. The second body bypasses the decoder and interleaves with the
@@ -37,80 +37,80 @@ Findings
      - high
      - Bodies leave the decoder stage in packet order. An RS-off body waits
        until the decoder has drained.
-     - to be filled
+     - ``rs_switch_r2`` (top), ``rs_on_then_off`` (packet path)
    * - R3
      - An MBIST packet finds its engine busy after later packets were
        committed. Dropping it there breaks go-back-N.
      - high
      - After the verdict a packet is applied, waits or is refused with
        REFUSED, which is not a request to go back.
-     - to be filled
+     - ``mem_mbist_wait_busy`` and ``scan_refusals`` (top), ``refusal_partial_and_inactive`` (packet path)
    * - R4
      - A short mailbox STREAM lands in the middle of a port pattern and moves
        every later bit.
      - high
      - Register ``NET_OWNER`` names the source that owns the network. STREAM
        and CONFIG from the other source are refused.
-     - to be filled
+     - ``scan_mailbox_r4`` (top), ``refusal_by_owner`` (packet path)
    * - R5
      - A CONFIG right after a capture marker deactivates a host four cycles
        into its 16-cycle capture window.
      - high
      - After a capture marker the root sends nothing for G cycles of the
        configuration the pattern ran with.
-     - to be filled
+     - ``scan_config_r5`` (top), ``config_after_capture_16`` (scan network), and the host assertion that no shift falls in a capture window
    * - R6
      - On a 64-node chain a status request right after the last STREAM is
        answered before the far hosts have compared.
      - medium
      - CONTROL waits until the network has drained, plus the logging
        latency.
-     - to be filled
+     - ``scan_64_overflow`` (top, status and clear right after the last STREAM of a 64-node run), ``control_waits_for_drained`` (packet path)
    * - R7
      - An MBIST run with apply sent just after reset writes a repair that the
        boot LOAD then overwrites.
      - high
      - Only the loader is granted on the repair bus until ``repair_ready``.
        MBIST and REPAIR packets wait for it.
-     - to be filled
+     - ``mem_repair_early`` and ``mem_mbist_early_apply`` (top), ``mbist_waits_for_repair_ready`` (MBIST unit), every case of the loader unit
    * - R8
      - Soft repair switches reads to a spare column that holds stale data.
      - high
      - ADD_COLUMN enables the spare for writes only. Reads switch at a later
        scrub pass (see S1).
-     - to be filled
+     - ``add_column_spares`` and ``commit_two_step`` (memory unit, at the repair bus). Soft repair itself is not built
    * - R9
      - A spare found bad is later taken as the lowest free spare.
      - medium
      - A bad spare is a disabled field whose index is all ones, never free.
-     - to be filled
+     - ``add_column_spares`` (memory unit), ``mem_mbist_spare_line_defects`` (top)
    * - R10
      - Line defects that also hit spares are reported unrepairable where an
        exhaustive search finds a repair.
      - medium
      - A repair is valid when every logical cell maps to a physical cell
        without a fail. Fails in spares are kept.
-     - to be filled
+     - ``test-bira`` over 10,000 seeded maps against the exhaustive search, ``mem_mbist_spare_line_defects`` (top)
    * - R11
      - 64 hosts overflowing a log of depth 8 in one pattern need 1,089
        payload words.
      - medium
      - A pattern's log spans several FAIL_LOG packets with a last-packet
        flag.
-     - to be filled
+     - ``scan_64_overflow`` (top), ``log_overflow_every_host_port`` and ``_mailbox`` (scan network)
    * - R12
      - The mailbox must hold a whole packet, which flops cannot do for 1,179
        words.
      - medium
      - Mailbox buffers of 256 words each way behind the RAM wrapper. Longer
        packets are dropped with a length error.
-     - to be filled
+     - ``mbx_limits`` and ``mbx_fail_log`` (top), ``mailbox_length_limit`` (packet path)
    * - R13
      - 512 LOADs from a 32-bit image RAM take 1,024 reads and bring the boot
        load near 5,860 cycles.
      - medium
      - The image RAM is 512 x 64, one LOAD a cycle, about 5,350 cycles.
-     - not built: the repair loader is later work
+     - ``loader_clean_512`` (loader unit, 5,323 cycles) and ``mem_boot_load_time`` (top)
    * - S1
      - ADD_COLUMN a moment before a scrub pass. That pass commits the spare,
        so reads move to it long before every word has been rewritten.
@@ -118,7 +118,7 @@ Findings
      - The first COMMIT after ADD_COLUMN only marks the spare as aged, and
        the next one switches reads. The pending and aged bits are voted
        registers.
-     - to be filled
+     - ``commit_two_step`` (memory unit)
    * - S2
      - Synthesis merges the three identical copies of a voted register into
        one flop. A synthesis run of ``cpn_tmr_reg`` without the keep
@@ -127,7 +127,7 @@ Findings
      - Every copy carries the keep attribute, which synthesis honours (24
        registers for 8 bits). ``make synth`` counts the copies in the
        netlist.
-     - to be filled
+     - ``test-synth``, which synthesizes the ground top and counts the copies of every voted register
    * - S3
      - One bad bit in the plain OTP image header makes every boot reject the
        image, so no macro is repaired.
@@ -135,28 +135,30 @@ Findings
      - The loader takes type, t, length and sequence number from the
        configuration, ignores the stored header and computes CRC-32 over
        that constant header and the decoded payload.
-     - not built: the repair loader is later work. The rule is in the
-       specification.
+     - ``loader_header_flip_8`` (loader unit), ``mem_boot_bad_image`` (top)
    * - S4
      - An MBIST packet for a free engine replaces the March program of
        another engine that is still running.
      - high
      - A packet that loads a program waits until every engine and analyzer
        is idle.
-     - to be filled
+     - ``mbist_waits_for_busy_engine`` (MBIST unit)
    * - S5
      - A port that stops in the middle of a packet blocks the mailbox, the
        fallback path.
      - medium
      - ``PORT_CTRL.ABORT`` drops the unfinished port packet and keeps the
        port out of arbitration while set.
-     - to be filled
+     - ``pkt_port_abort`` (top), ``port_abort`` (packet path)
    * - S6
      - The network owner changes while a pattern is partly sent, and the new
        owner's STREAM continues the old pattern.
      - high
-     - to be filled
-     - to be filled
+     - A change of ``NET_OWNER`` takes effect between packets. If a pattern
+       is partly sent, the network abandons it with an abort marker, so no
+       host shifts or captures further and the new owner starts a new
+       pattern.
+     - ``abort_mid_pattern``, ``abort_with_no_partial_pattern`` and ``abort_before_capture_marker`` (scan network), ``owner_change_aborts_pattern`` (packet path)
 
 Budgets
 -------

@@ -2,9 +2,10 @@ Known issues
 ============
 
 This list holds every test case that fails, every requirement figure that is
-missed and every feature that is not built yet, each with its reason. A case
-listed here is also named in ``dv/known_failures.txt``, so that ``make test``
-reports it as a known failure instead of failing the run.
+missed, every feature that is not built yet and every weakness that is known,
+each with its reason. A failing case listed here is also named in
+``dv/known_failures.txt``, so that ``make test`` reports it as a known failure
+instead of failing the run.
 
 Features not built
 ------------------
@@ -15,15 +16,29 @@ Features not built
 
    * - Feature
      - Reason and effect
-   * - Flight top (``cpn_top_flight``), AXI4-Stream and APB4 adapters
-     - Later work. ``make lint`` and ``make elab`` cover the ground build only.
-   * - Repair loader and scrubber (``cpn_repair_loader``)
-     - Later work. ``repair_ready`` rises two cycles after reset release, the
-       boot status reads "no image", and the boot-load time of the
-       requirements is not measured.
+   * - Flight top (``cpn_top_flight``) with its AXI4-Stream and APB4 adapters
+     - Later work. The flight rules of the framer and the response framer
+       (TLAST, TKEEP, RS mandatory) are built and tested in the packet-path
+       unit testbench only. ``make lint`` and ``make elab`` cover the ground
+       build only.
+   * - Periodic repair scrub, RESTORE and COMMIT from the loader
+     - Flight features, later work. ``SCRUB_INTERVAL`` has no effect and
+       ``irq_scrub_mismatch`` stays low. The wrapper executes RESTORE and
+       COMMIT, and the memory unit testbench covers them at the repair bus.
    * - Soft repair (``cpn_soft_repair``)
-     - Later work, flight only. ECC events are captured per wrapper but not
-       consumed.
+     - Flight feature, later work. Every wrapper captures its ECC events and
+       maps them to a physical column, but nothing consumes them yet, so the
+       R8 and R9 cases are tested at the repair bus only.
+   * - Coverage, formal proofs and layout (``make coverage``, ``make formal``,
+       ``make pnr``)
+     - Not built yet. They join once every unit runs at the top level in
+       both builds. ``make synth`` runs (see below), but layout, the
+       equivalence check of the routed netlist and the netlist simulation
+       from unknown values were not run.
+   * - RAM macros for layout
+     - ``cpn_ram_1r1w`` and ``cpn_ram_1p`` are behavioural arrays. Synthesis
+       treats them as black boxes. Their mapping to the ASAP7 fakeram and
+       fakeregfile macros named in ``syn/config.mk`` is not written yet.
 
 Failing tests
 -------------
@@ -33,4 +48,40 @@ None listed.
 Missed figures
 --------------
 
-None listed.
+None listed. The figures are in the README, each with the make target that
+measured it.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Weakness
+     - Detail
+   * - Timing is a synthesis estimate only
+     - ``make synth`` meets 3,125 ps by the layout estimate of synthesis,
+       but with ideal clocks a few paths are still negative. The RS
+       decoder's key-equation path has little margin and is the first
+       candidate to fail after layout.
+   * - The root's copy of the per-node active flags and capture windows is
+       not voted
+     - The node configurations and the root's pattern geometry are voted.
+       The root's table, which sets the quiet gap and ``net_any_active``, is
+       a plain register, so an upset there can shorten one quiet gap or
+       refuse one STREAM until the next CONFIG rewrites it.
+   * - Random-start simulation in Verilator
+     - An asynchronous reset whose net starts low has no falling edge in
+       Verilator, so flops behind it are cleared only by the first clock
+       edge. The assertions and the harness checks of outputs in reset
+       therefore start one edge into reset. The simulator's own random-start
+       runs do not have this limit.
+   * - Response framer throughput
+     - One idle cycle follows every response packet, and the RS encoder
+       drains between RS-coded responses. The requirements set no figure for
+       responses.
+   * - Mutant waivers
+     - Mutants M06 and M17 change reset values that no port can observe.
+       They are waived in ``dv/mutants/mutants.csv`` with that reason, which
+       was argued from the code and not proved by an equivalence tool.

@@ -41,7 +41,11 @@ def run_row(row, root, timeout):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line-gone", ""
+        # Follow a line that edits above it have moved, if its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line-gone", ""
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
