@@ -33,8 +33,9 @@ Features not built
        ``make pnr``)
      - Not built yet. They join once every unit runs at the top level in
        both builds. ``make synth`` runs (see below), but layout, the
-       equivalence check of the routed netlist and the netlist simulation
-       from unknown values were not run.
+       equivalence check of the routed netlist, the netlist simulation
+       from unknown values and the netlist simulation with upsets in each
+       voted copy (review case S2) were not run.
    * - RAM macros for layout
      - ``cpn_ram_1r1w`` and ``cpn_ram_1p`` are behavioural arrays. Synthesis
        treats them as black boxes. Their mapping to the ASAP7 fakeram and
@@ -61,10 +62,13 @@ Weaknesses
    * - Weakness
      - Detail
    * - Timing is a synthesis estimate only
-     - ``make synth`` meets 3,125 ps by the layout estimate of synthesis,
-       but with ideal clocks a few paths are still negative. The RS
-       decoder's key-equation path has little margin and is the first
-       candidate to fail after layout.
+     - ``make synth`` meets 3,125 ps with +120.5 ps by the layout estimate
+       of synthesis, but with ideal clocks seven endpoints are negative, the
+       worst at -70.1 ps: the response framer's sequence counters
+       (``resp_seq``), the root's pattern-size product (``product_high``)
+       and the loader's CRC state. Small RTL changes move these paths by up
+       to about 200 ps between runs. The RS decoder's key-equation path has
+       little margin and is a candidate to fail after layout.
    * - The root's copy of the per-node active flags and capture windows is
        not voted
      - The node configurations and the root's pattern geometry are voted.

@@ -28,10 +28,33 @@ repair registers for up to 512 SRAM macros.
 
 ## Features
 
-The feature list and the state of each unit are kept in
-[doc/known_issues.rst](doc/known_issues.rst). The specification of every port,
-packet and register is [doc/interface.rst](doc/interface.rst), and the review
-of the plan is [doc/design_review.rst](doc/design_review.rst).
+- Ground top `cpn_top_ground`: 32-bit test port with valid and ready in both
+  directions, IEEE 1149.1 TAP with IDCODE, BYPASS and a register-access data
+  register behind Gray-coded FIFOs, OTP read port, per-core scan ports and
+  per-macro functional, raw, ECC and repair-word ports.
+- Packet path: header check with CRC-8 and hunting, length and type checks,
+  RS decoding at four symbols per cycle with three codewords in flight,
+  CRC-32 check, verdict with the sequence rule, an 8 KiB commit-or-rollback
+  buffer, dispatch with waits and refusals, port abort, and a mailbox.
+- Responses: ACK, ERROR, STATUS, FAIL_LOG and MBIST_RESULT, merged at packet
+  granularity, with CRC-32 and optional RS encoding.
+- Scan network: root, 1 to 64 nodes on a bus of 8, 16 or 32 bits with voted
+  configuration, scan hosts with shift counters, capture windows, compare
+  under mask, sticky fail and first-N logs, and a pattern abort when the
+  network owner changes.
+- Memory repair: wrappers with row remap, column substitution and BIST mux,
+  voted repair registers, a repair bus with round-robin arbitration, REPAIR
+  packets, and the boot load of the OTP repair image.
+- MBIST engines for up to 32 macros each with March programs of up to 16
+  elements, and a redundancy analyzer per engine with must-repair and an
+  exact search over spare rows.
+
+What is not built yet (the flight top, scrub and soft repair, coverage,
+formal and layout) is listed in [doc/known_issues.rst](doc/known_issues.rst).
+The specification of every port, packet and register is
+[doc/interface.rst](doc/interface.rst), the review of the plan is
+[doc/design_review.rst](doc/design_review.rst), and the register header for
+software is [sw/cpn_regs.h](sw/cpn_regs.h).
 
 ## Running
 
@@ -45,19 +68,27 @@ make lint elab test mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the ground build |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | Unit and top-level tests, ending with one `N passed, N failed` line |
-| `make mutants` | One-line RTL faults from `dv/mutants/mutants.csv`, each run against its catching test |
+| `make test` | Unit and top-level tests, directed and random on fixed seeds, ending with one `N passed, N failed` line |
+| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its catching test |
+| `make synth` | Synthesis of the ground top at the ASAP7 slow corner, with the netlist check of the voted registers |
 | `make model` | Murphi model of the link protocol (outside CI, needs rumur) |
 
-The tools that run each step, with their versions, are listed in
-[tools/README.rst](tools/README.rst).
+The top-level tests run in Verilator, and a subset also runs in the
+simulator (`test-top-poppy`). The tools that run each step, with their
+versions, are listed in [tools/README.rst](tools/README.rst). `make synth`
+needs `FLOW_HOME` to name the OpenROAD-flow-scripts folder that holds the
+ASAP7 platform.
 
 ## Measured results
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Test-port bits reaching chains, 4 KiB packets, CRC only | at least 95% | not measured yet | `make test` |
-| Same, RS at t = 16 | at least 84% | not measured yet | `make test` |
-| RS codewords with t+1 to t+4 errors flagged, t = 8 to 16 | at least 99.9% | not measured yet | `make test` |
-| Analyzer repairs found against exhaustive search | at least 98% | not measured yet | `make test` |
-| Boot load of 512 macros | within 6,000 cycles | not built | |
+| Test-port bits reaching chains, 4 KiB packets, B = 32, CRC only | at least 95% | 99.7% | `make test` (`measure_stream_crc`) |
+| Same, RS at t = 16 | at least 84% | 87.0% | `make test` (`measure_stream_rs16`) |
+| RS codewords with t+1 to t+4 errors flagged, t = 8 to 16, 10,000 codewords | at least 99.9% | 100.00% | `make test` (`test-rs`) |
+| Analyzer repairs found against the exhaustive search, 10,000 maps | at least 98% | 100.00% | `make test` (`test-bira`) |
+| Boot load of 512 macros at t = 16, OTP word every 4 cycles | within 6,000 cycles | 5,323 cycles | `make test` (`test-loader`) |
+| Ground top at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | +120.5 ps by the layout estimate of synthesis, 144,263 cells; -70.1 ps on seven endpoints with ideal clocks | `make synth` |
+
+The synthesis figure is the estimate of synthesis for the routed design. No
+layout has been run, so no figure here is a sign-off timing result.
