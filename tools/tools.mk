@@ -35,3 +35,13 @@ SYNTH_THREADS ?= 8
 # top, seed, configuration select, plusargs
 sim_run_dpi = $(SIMULATOR) sim -f $(1) --top $(3) --seed $(4) -sv_lib $(basename $(2)) \
   -GCFG_SEL=$(5) $(6)
+
+# Every tool that the CI targets call
+CI_TOOLS := verilator slang verible-verilog-format $(SIMULATOR) $(SYNTHESIS) python3 shuf
+
+.PHONY: check-tools
+check-tools:
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "Missing tool: $$tool"; exit 1; }; \
+	  echo "Found $$tool"; \
+	done
