@@ -37,9 +37,9 @@ TOP_TESTS_SIM += smoke:1:0 pkt_fault_mix:1:0 rs_uncorrectable_r1:1:0 scan_nodes:
 TOP_SIM_TIMEOUT ?= 300
 
 TOP_CFG_TARGETS := $(foreach n,0 1 2 3 4 5 6 7,$(if $(strip $(TOP_TESTS_CFG$(n))),test-top-cfg$(n)))
-TOP_TESTS += $(TOP_CFG_TARGETS) test-top-xrand test-top-poppy
+TOP_TESTS += $(TOP_CFG_TARGETS) test-top-xrand test-top-sim
 
-.PHONY: test-top-xrand test-top-poppy
+.PHONY: test-top-xrand test-top-sim
 
 # Build the testbench of one configuration. Several test targets share a build and
 # may start together, so the build runs under a lock and checks again inside it.
@@ -113,18 +113,18 @@ $(TOP_SIM_F): $(GROUND_F) $(TOP_TB_SOURCES)
 # Run the simulator list one test at a time. A run that exits non-zero gets a FAIL line
 # even where the harness printed PASS, because an error message or a failed assertion in
 # the simulator ends the run that way.
-test-top-poppy: $(TOP_SIM_LIB) $(TOP_SIM_F) $(TOP_BUILD)/rs_vectors.txt
+test-top-sim: $(TOP_SIM_LIB) $(TOP_SIM_F) $(TOP_BUILD)/rs_vectors.txt
 	@mkdir -p $(LOGS)
-	@log=$(CURDIR)/$(LOGS)/test-top-poppy.log && rm -f $$log && status=0 && cd $(TOP_BUILD) && \
+	@log=$(CURDIR)/$(LOGS)/test-top-sim.log && rm -f $$log && status=0 && cd $(TOP_BUILD) && \
 	for item in $(TOP_TESTS_SIM); do \
 	  IFS=: read -r test seed cfg <<< "$$item"; \
 	  echo "Running $$test with seed $$seed in the simulator, configuration $$cfg" | tee -a $$log; \
-	  timeout $(TOP_SIM_TIMEOUT) $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$$seed,$$cfg,+test=$$test +seed=$$seed +tag=poppy) \
+	  timeout $(TOP_SIM_TIMEOUT) $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$$seed,$$cfg,+test=$$test +seed=$$seed +tag=sim) \
 	    2>&1 | tee -a $$log; \
 	  code=$${PIPESTATUS[0]}; \
 	  if [ $$code -ne 0 ]; then status=1; \
-	    grep -q "^FAIL $$test.poppy" $$log || \
-	      echo "FAIL $$test.poppy (exit $$code)" | tee -a $$log; fi; \
+	    grep -q "^FAIL $$test.sim" $$log || \
+	      echo "FAIL $$test.sim (exit $$code)" | tee -a $$log; fi; \
 	done; exit $$status
 
 .PHONY: top-sim

@@ -74,7 +74,7 @@ make lint elab test mutants
 | `make model` | Murphi model of the link protocol (outside CI, needs rumur) |
 
 The top-level tests run in Verilator, and a subset also runs in the
-simulator (`test-top-poppy`). The tools that run each step, with their
+simulator (`test-top-sim`). The tools that run each step, with their
 versions, are listed in [tools/README.rst](tools/README.rst). `make synth`
 needs `FLOW_HOME` to name the OpenROAD-flow-scripts folder that holds the
 ASAP7 platform.
