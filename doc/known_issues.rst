@@ -85,6 +85,12 @@ Weaknesses
      - One idle cycle follows every response packet, and the RS encoder
        drains between RS-coded responses. The requirements set no figure for
        responses.
+   * - CI time
+     - ``.ci/run`` took about 40 minutes on 8 cores, against an aim of ten.
+       The Verilator build of the 512-macro top testbench
+       (``test-mem-cfg6``) takes about 16 minutes alone, and the 30 mutants
+       rebuild their unit testbenches for about 13 minutes. On a 2-core
+       machine the run would come near the two-hour limit.
    * - Mutant waivers
      - Mutants M06 and M17 change reset values that no port can observe.
        They are waived in ``dv/mutants/mutants.csv`` with that reason, which
