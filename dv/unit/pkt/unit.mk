@@ -8,18 +8,18 @@ PKT_SOURCES := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv
   rtl/framer/cpn_verdict.sv rtl/framer/cpn_framer.sv rtl/framer/cpn_pkt_buf.sv \
   rtl/framer/cpn_dispatch.sv rtl/resp/cpn_ctl_resp.sv rtl/resp/cpn_resp_arb.sv \
   rtl/resp/cpn_resp_framer.sv rtl/port/cpn_port_ground.sv dv/unit/pkt/tb_pkt.sv
-PKT_CSOURCES := $(CURDIR)/dv/unit/pkt/pkt_dpi.cpp
+PKT_CSOURCES := $(CURDIR)/dv/unit/pkt/pkt_dpi.cpp $(CURDIR)/dv/model/cpn_rs.cpp
 PKT_SEED ?= 1
 
 .PHONY: test-pkt
 test-pkt:
 	@mkdir -p $(PKT_BUILD) build/logs
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  --top-module tb_pkt -Mdir $(PKT_BUILD) -j 2 -CFLAGS -O1 -LDFLAGS -lz \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD) -j 2 -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lz \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate.log 2>&1 || \
 	  (cat $(PKT_BUILD)/verilate.log; exit 1)
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight -j 2 -CFLAGS -O1 -LDFLAGS -lz +define+FLIGHT \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight -j 2 -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lz +define+FLIGHT \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate-flight.log 2>&1 || \
 	  (cat $(PKT_BUILD)/verilate-flight.log; exit 1)
 	set -o pipefail; ( echo "Ground build"; \
