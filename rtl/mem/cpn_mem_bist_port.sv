@@ -3,9 +3,7 @@
 module cpn_mem_bist_port
   import cpn_pkg::*;
 #(
-    parameter cpn_cfg_t CFG = CPN_CFG_DEFAULT,
-    parameter int unsigned MACRO = 0,
-    localparam cpn_geom_t GEOM = cpn_macro_geom(CFG, MACRO),
+    parameter cpn_geom_t GEOM = GEOM_MID,
     localparam int WIDTH = int'(GEOM.width),
     localparam int MUX_W = $clog2(GEOM.col_mux),
     localparam int ROW_W = $clog2(GEOM.depth) - MUX_W

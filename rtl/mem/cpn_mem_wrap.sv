@@ -3,8 +3,7 @@
 module cpn_mem_wrap
   import cpn_pkg::*;
 #(
-    parameter cpn_cfg_t CFG = CPN_CFG_DEFAULT,
-    parameter int unsigned MACRO = 0,
+    parameter cpn_geom_t GEOM = GEOM_MID,
     localparam int PHYS_COL_W = 16,
     localparam int LOST_W = 8
 ) (
@@ -36,7 +35,6 @@ module cpn_mem_wrap
     output logic             [       LOST_W-1:0] ecc_lost
 );
 
-  localparam cpn_geom_t GEOM = cpn_macro_geom(CFG, MACRO);
   localparam int WIDTH = int'(GEOM.width);
   localparam int COL_MUX = int'(GEOM.col_mux);
   localparam int SPARE_COLS = int'(GEOM.spare_cols);
@@ -234,8 +232,7 @@ module cpn_mem_wrap
   end
 
   cpn_mem_bist_port #(
-      .CFG  (CFG),
-      .MACRO(MACRO)
+      .GEOM(GEOM)
   ) u_bist_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -276,8 +273,7 @@ module cpn_mem_wrap
   end
 
   cpn_mem_steer #(
-      .CFG  (CFG),
-      .MACRO(MACRO)
+      .GEOM(GEOM)
   ) u_steer (
       .word(word),
       .pending(spare_state.pending),
@@ -336,9 +332,6 @@ module cpn_mem_wrap
 
   assign ecc_held = ecc_phys_valid && !ecc_phys_ready;
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rb_req_valid |-> rb_req.macro == MACRO_W'(MACRO))
-  else $error("cpn_mem_wrap: request for another macro");
   assert property (@(posedge clk) disable iff (!rst_n) rb_req_valid |=> rb_rsp_valid)
   else $error("cpn_mem_wrap: request without a response");
   assert property (@(posedge clk) disable iff (!rst_n) !rb_req_valid |=> !rb_rsp_valid)

@@ -509,8 +509,7 @@ module cpn_core
   // Memory wrappers
   for (genvar macro = 0; macro < M; macro++) begin : g_wrap
     cpn_mem_wrap #(
-        .CFG  (CFG),
-        .MACRO(macro)
+        .GEOM(cpn_macro_geom(CFG, macro))
     ) u_wrap (
         .clk(clk),
         .rst_n(rst_n),
@@ -536,6 +535,11 @@ module cpn_core
         .ecc_phys_ready(1'b0),
         .ecc_lost(ecc_lost[macro])
     );
+
+    // Check the repair bus routing
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wrap_req_valid[macro] |-> wrap_req[macro].macro == MACRO_W'(macro))
+    else $error("cpn_core: repair request routed to another macro");
   end
 
 endmodule

@@ -139,8 +139,7 @@ module tb_mbist
     logic [MAX_MEM_WIDTH-1:0] unused_func_rdata;
 
     cpn_mem_wrap #(
-        .CFG  (CFG),
-        .MACRO(m)
+        .GEOM(cpn_macro_geom(CFG, m))
     ) u_wrap (
         .clk(clk),
         .rst_n(rst_n),

@@ -130,8 +130,7 @@ module tb_mem;
     localparam raw_word_t RAW_MASK = raw_word_t'({RAW_W{1'b1}});
 
     cpn_mem_wrap #(
-        .CFG  (CFG),
-        .MACRO(m)
+        .GEOM(cpn_macro_geom(CFG, m))
     ) u_wrap (
         .clk(clk),
         .rst_n(rst_n),
