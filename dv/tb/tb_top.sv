@@ -508,6 +508,9 @@ module tb_top;
     end
   end
 
+  // Repair, scrub and soft-repair hooks of the top-level tests
+`include "dv/tb/tb_top_repair.svh"
+
   // TCK generator, run by the harness every half period
   initial begin
     #(TCK_HALF_PS / 2);

@@ -1,0 +1,1 @@
+// Repair hooks of the top testbench
