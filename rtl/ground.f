@@ -38,10 +38,10 @@ rtl/mbist/cpn_bira_search.sv
 rtl/mbist/cpn_bira.sv
 rtl/mbist/cpn_mbist_engine.sv
 rtl/mbist/cpn_mbist.sv
-rtl/regs/cpn_async_fifo.sv
 rtl/regs/cpn_mailbox.sv
 rtl/regs/cpn_regs.sv
+rtl/top/cpn_core.sv
+rtl/regs/cpn_async_fifo.sv
 rtl/regs/cpn_tap.sv
 rtl/port/cpn_port_ground.sv
-rtl/top/cpn_core.sv
 rtl/top/cpn_top_ground.sv
