@@ -1445,8 +1445,8 @@ the repair bus grants only the loader, and REPAIR and MBIST packets wait.
 OTP read port
 ~~~~~~~~~~~~~
 
-The loader reads the image once, one word per request, from address 0 up to
-its last word. A request is taken when ``otp_req_valid`` and
+The loader reads the image at boot and, in the flight build, at every scrub
+pass, one word per request, from address 0 up to its last word. A request is taken when ``otp_req_valid`` and
 ``otp_req_ready`` are both high, and ``otp_req_addr`` is held with the valid
 until then. The OTP answers every request with one ``otp_rsp_valid`` pulse
 carrying the word, in request order and at any latency.
@@ -1555,14 +1555,230 @@ A reset stops the load at once. The repair registers are reset with it, so
 LOADs already carried out are undone. After the release the loader starts
 again from OTP word 0, and ``repair_ready`` stays low until the new load ends.
 
-Scrub and soft-repair commit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Repair scrub
+~~~~~~~~~~~~
 
-The periodic repair scrub (re-reading the image and sending RESTORE to every
-unmodified macro whose word differs) and the COMMIT of soft-repair columns are
-flight-build features that are not in this build. The loader sends no READ,
-RESTORE or COMMIT, ``SCRUB_INTERVAL`` has no effect, and
-``irq_scrub_mismatch`` stays low.
+In the flight build the loader checks every repair register against the OTP
+image at the interval set in ``SCRUB_INTERVAL``. Each check is a scrub pass,
+and a pass has three steps:
+
+1. Read. The loader reads the whole image again, at the OTP's rate and
+   exactly as at boot (OTP read port, Image format). It decodes the image,
+   writes it to its image RAM and checks the CRC-32 against the header built
+   from the configuration (Check and load).
+2. Compare. With a clean image, the loader sends a READ from
+   ``RB_SRC_LOADER`` for every macro, in the order 0 to M - 1. When the
+   response to the READ of macro m shows modified clear and a word that
+   differs from image word m, the loader sends a RESTORE of macro m carrying
+   the image word. The RESTOREs are sent in macro order, each after the
+   response to its READ, mixed with the later READs. With a bad image this
+   step is skipped.
+3. Commit. The loader sends one COMMIT to every macro, in the order 0 to
+   M - 1, with a clean or a bad image alike. The first COMMIT is offered
+   once every READ has been answered and every RESTORE has been granted.
+
+The pass ends in the cycle after the response to the last COMMIT is on the
+repair bus. In that cycle ``SCRUB_STATUS.BUSY`` falls, ``SCRUB_STATUS.LAST``
+shows the outcome, ``SCRUB_STATUS.PASSES`` advances, and every entry of the
+soft-repair table is freed (Soft repair from ECC events, Counter table).
+
+====== ========================================== ==================================== =====================
+Image  Repair words                               Interrupt                            ``SCRUB_STATUS.LAST``
+====== ========================================== ==================================== =====================
+Clean  RESTORE of every unmodified macro whose    ``IRQ_STATUS.SCRUB_MISMATCH`` for    1
+       word differs                               every applied RESTORE
+Bad    Unchanged, no READ or RESTORE is sent      ``IRQ_STATUS.UNCORRECTABLE`` once    2
+====== ========================================== ==================================== =====================
+
+A bad image at a scrub pass changes neither ``STATUS.BOOT`` nor
+``repair_ready``, and it is not counted in the error counters. The next pass
+starts at the usual interval and reads the image again. Note that the scrub
+also runs after a bad image at boot, so the first clean pass restores every
+macro that nothing else has written.
+
+A RESTORE whose response shows modified clear has been applied. Every applied
+RESTORE sets ``IRQ_STATUS.SCRUB_MISMATCH`` and advances
+``SCRUB_MISMATCH.COUNT``, and when the count was zero, ``SCRUB_MISMATCH.FIRST``
+takes the macro index. A RESTORE answered with modified set was not applied,
+because another writer reached the macro after its READ, and it is not
+counted.
+
+Interval
+~~~~~~~~
+
+``SCRUB_INTERVAL`` is in cycles of ``clk``. Zero turns the scrub off, and any
+value from 1 to 0xFFFFFFFF (about 13.4 s at 320 MHz) sets the time between
+the end of one pass and the start of the next. The interval is counted from
+the cycle in which ``repair_ready`` rises and from the cycle in which a pass
+ends. When it has counted I = ``SCRUB_INTERVAL`` cycles, the next pass starts:
+``SCRUB_STATUS.BUSY`` rises and the first OTP request of the pass is offered
+I + 2 cycles after the end of the previous pass (or the rise of
+``repair_ready``). Passes never overlap.
+
+The count is compared with the register in every cycle. A write that sets a
+value at or below the count already reached starts a pass at once, and a
+write of zero keeps further passes from starting. A pass that has started
+always runs to its end.
+
+Two COMMITs to one macro in consecutive passes are always more than I cycles
+apart, so with the system's memory scrub rewriting every word within I
+cycles, a spare column is full when reads switch to it (Memory wrapper and
+repair, Soft repair).
+
+Length of a pass and share of the repair bus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loader offers at most one request per cycle. Because the repair bus
+serves its sources round robin, a request of any other source is granted at
+most four cycles after it is first offered, whatever the loader offers, and
+the scrub never holds back REPAIR packets, analyzer results, soft repair or
+register reads for longer.
+
+With M macros, the OTP taking one request every four cycles and answering
+within L cycles, and every macro restored, a pass takes at most about
+
+    ``4 x words + L + 2t + W + 3M + 4K + 40``
+
+cycles, where words, t and W are as in Check and load and K is the repair bus
+depth. At M = 512 and L = 4 that is at most 6,500 cycles while no other source
+uses the repair bus. If all four other sources request in every cycle, the
+loader has one grant in five, and a pass takes at most 12,800 cycles.
+``make test`` measures the pass with every macro restored (``test-loader``,
+case ``loader_scrub_restore_all_512``).
+
+Requests that meet a pass
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scrub's requests take effect in grant order like every other request on
+the repair bus. A macro written by a REPAIR packet, an analyzer result or
+soft repair has modified set, and it keeps that flag until the next
+``rst_n``, so every later pass leaves its word alone. The table gives the
+outcome when another request for the same macro m meets a pass.
+
+======================================= ============================================ ==================================================
+Other request for macro m               Granted                                      Outcome
+======================================= ============================================ ==================================================
+WRITE (REPAIR packet, analyzer with     Before the scrub's READ of m                 The READ shows modified set and no RESTORE is
+apply) or ADD_COLUMN                                                                 sent. The word is the one written
+Same                                    Between the READ and the RESTORE of m        The RESTORE finds modified set, changes nothing
+                                                                                     and is not counted. The word is the one written
+Same                                    After the RESTORE of m                       The restore is counted, and the word written
+                                                                                     then replaces the restored one
+ADD_COLUMN                              Before the COMMIT of m in this pass          This COMMIT ages the new spare, and the COMMIT of
+                                                                                     the next pass switches reads to it
+ADD_COLUMN                              After the COMMIT of m in this pass           The next pass ages the spare, and the pass after
+                                                                                     it switches reads
+READ from ``REPAIR_SEL``                Any time                                     Returns the state left by the requests granted
+                                                                                     before it
+Write of ``SCRUB_INTERVAL``             Any time                                     The pass runs to its end. The new value applies
+                                                                                     to the count that starts when the pass ends
+Write of ``SOFT_THRESHOLD``             Any time                                     Applies to the next event the soft-repair table
+                                                                                     takes
+======================================= ============================================ ==================================================
+
+An MBIST run uses the repair bus only for the WRITEs of an analyzer with
+apply, and a run during a pass therefore behaves as its WRITEs in the table.
+
+Reset during a pass
+~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` ends a pass at once, as it ends the boot load (Reset during the
+load). The repair registers, the scrub and soft-repair registers and the
+soft-repair table are reset, the boot load starts again from OTP word 0, and
+the interval is counted again from the rise of ``repair_ready``.
+
+Ground build
+~~~~~~~~~~~~
+
+The ground build has no scrub and no soft repair. The loader sends no READ,
+RESTORE or COMMIT, ``SCRUB_INTERVAL`` and ``SOFT_THRESHOLD`` can be written
+and read but have no effect, ``irq_scrub_mismatch`` stays low, nothing takes
+the wrappers' ECC events, and the registers from ``SCRUB_STATUS`` to
+``ECC_LOST`` read zero.
+
+Soft repair from ECC events
+---------------------------
+
+In the flight build, soft repair collects the physical-column ECC events that
+the wrappers hold (Memory wrapper and repair, ECC events), counts them per
+macro and physical column, and sends an ADD_COLUMN from ``RB_SRC_SOFT`` for a
+column whose count reaches ``SOFT_THRESHOLD``. The ADD_COLUMN starts the
+two-step repair of the column's IO (Memory wrapper and repair, Soft repair),
+and the COMMITs of the next two scrub passes complete it.
+
+Collecting events
+~~~~~~~~~~~~~~~~~
+
+The wrappers are grouped eight to a collector stage, and the stages form a
+tree of L levels (L = 1 up to 8 macros, 2 up to 64 and 3 up to 512). Each
+stage holds one event and takes from its inputs round robin, so every
+wrapper gets the same share, and the table takes at most one event per
+cycle. While the ADD_COLUMN queue has room, an event held by a wrapper is
+taken within 8^L cycles (512 cycles at 512 macros), whatever the other
+wrappers do.
+
+An event that arrives at a wrapper whose held event is not taken in that
+cycle is lost (ECC events). Soft repair counts the events it takes in
+``ECC_EVENTS`` and the events lost at every wrapper in ``ECC_LOST``. Once no
+event has arrived for 8^L + 16 cycles, every event accepted at a wrapper
+(``valid`` high and a bit below W) is in exactly one of the two counts.
+
+Counter table
+~~~~~~~~~~~~~
+
+The table has 16 entries, each with a macro, a physical column and an 8-bit
+count, and it handles the events in the order the collector delivers them.
+With T = ``SOFT_THRESHOLD``, an event for column c of macro m does the first
+of the following that applies:
+
+1. If T is zero, the event is counted in ``ECC_EVENTS`` and the table does
+   not change.
+2. If an entry holds (m, c), its count goes up by one.
+3. If an entry is free, the lowest free entry takes (m, c) with a count of
+   one.
+4. Otherwise the table is full. Every count goes down by one, entries whose
+   count reaches zero are freed, and the event is dropped and counted in
+   ``SOFT_COUNTS.DROPPED``.
+
+When the count of an entry reaches T or more in step 2 or 3, soft repair
+queues an ADD_COLUMN of macro m for IO ``c / X`` (X the macro's column mux)
+and frees the entry, so a count never passes T and never wraps. For a spare
+column in use, ``c / X`` is W + j, which the wrapper answers with "no spare".
+After a write that lowers T, an entry that already holds T or more events
+queues its ADD_COLUMN at its next event. Step 4 keeps every column that
+brings more than one in 17 of the table's events.
+
+Every entry is freed at the end of every scrub pass, clean or bad. Events
+still held by a wrapper or the collector at that moment are counted afresh
+after it, and ADD_COLUMNs already queued are still sent.
+
+ADD_COLUMN and its answer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue holds four ADD_COLUMNs, sent in order, each held until granted.
+While it is full the table takes no events, and they wait in the collector
+and the wrappers. The table entry was freed when the ADD_COLUMN was queued,
+whatever the answer.
+
+=================== ===========================================================================
+Answer              Effect
+=================== ===========================================================================
+``RB_OK``           ``SOFT_COUNTS.ADDED`` goes up by one
+``RB_ALREADY``      ``SOFT_COUNTS.ALREADY`` goes up by one. Nothing else changes
+``RB_NO_SPARE``     ``SOFT_COUNTS.NO_SPARE`` goes up by one, ``IRQ_STATUS.UNREPAIRABLE`` and
+                    ``SOFT_STATUS.NO_SPARE`` are set, and ``SOFT_STATUS.MACRO`` and
+                    ``SOFT_STATUS.COLUMN`` take the macro and the physical column
+=================== ===========================================================================
+
+The wrapper never takes a spare column recorded as bad (disabled, IO all
+ones), so a macro whose analyzer result marked a spare bad answers "no spare"
+once its other spares are taken.
+
+A ``SOFT_THRESHOLD`` of zero turns soft repair off from the next event on.
+Events are still taken and counted, and ADD_COLUMNs already queued are still
+sent. ``rst_n`` clears the table, the queue, the collector and every count,
+and an ADD_COLUMN that was granted before the reset is undone with the repair
+registers.
 
 Registers, TAP and mailbox
 --------------------------
@@ -1609,6 +1825,12 @@ Offset Register           Access Contents
 0x2A   ``MBX_IN_STATUS``  RO     Incoming mailbox state
 0x2C   ``MBX_OUT_DATA``   RO     Reading takes the next word of the waiting responses
 0x2D   ``MBX_OUT_STATUS`` RW1C   Outgoing mailbox state
+0x30   ``SCRUB_STATUS``   RO     Repair-scrub state and the outcome of the last pass
+0x31   ``SCRUB_MISMATCH`` RC     Registers restored by the scrub, and the first of them
+0x32   ``SOFT_STATUS``    RW1C   Last "no spare" answer to soft repair
+0x33   ``SOFT_COUNTS``    RC     Answers to ADD_COLUMN, and events dropped by a full table
+0x34   ``ECC_EVENTS``     RC     ECC events taken by soft repair
+0x35   ``ECC_LOST``       RC     ECC events lost at the wrappers
 ====== ================== ====== ==============================================================
 
 RW1C bits are cleared by writing one. RC counters are cleared by a write of
@@ -1640,6 +1862,20 @@ Field                        Bits   Reset        Meaning
 ``MBX_OUT_STATUS.LEVEL``     8:0    0            Words of whole responses waiting, 0 to 256
 ``MBX_OUT_STATUS.PACKETS``   23:16  0            Whole responses waiting
 ``MBX_OUT_STATUS.OVERFLOW``  31     0            A response to the mailbox was dropped (RW1C)
+``SCRUB_STATUS.BUSY``        0      0            A scrub pass runs
+``SCRUB_STATUS.LAST``        2:1    0            Outcome of the last pass ended: 0 none yet, 1 clean image, 2 bad image
+``SCRUB_STATUS.PASSES``      31:16  0            Passes ended since reset, stops at 0xFFFF
+``SCRUB_MISMATCH.COUNT``     15:0   0            Applied RESTOREs since the last clear, stops at 0xFFFF
+``SCRUB_MISMATCH.FIRST``     24:16  0            Macro of the first applied RESTORE since ``COUNT`` was zero
+``SOFT_STATUS.NO_SPARE``     0      0            Soft repair got a "no spare" answer (RW1C)
+``SOFT_STATUS.MACRO``        12:4   0            Macro of the last "no spare" answer
+``SOFT_STATUS.COLUMN``       27:16  0            Physical column of the last "no spare" answer
+``SOFT_COUNTS.ADDED``        7:0    0            ADD_COLUMNs answered ``RB_OK``, stops at 255
+``SOFT_COUNTS.ALREADY``      15:8   0            ADD_COLUMNs answered ``RB_ALREADY``, stops at 255
+``SOFT_COUNTS.NO_SPARE``     23:16  0            ADD_COLUMNs answered ``RB_NO_SPARE``, stops at 255
+``SOFT_COUNTS.DROPPED``      31:24  0            Events dropped by a full table, stops at 255
+``ECC_EVENTS``               31:0   0            Events taken from the wrappers, stops at 0xFFFFFFFF
+``ECC_LOST``                 31:0   0            Events lost at the wrappers, stops at 0xFFFFFFFF
 ============================ ====== ============ =====================================================
 
 Every other register resets to zero, except ``ID``, and the read-only
@@ -1663,6 +1899,14 @@ Each error counter counts the packets dropped or refused with its cause and
 stops at 0xFFFF. A write of any value clears it. When an error and the
 clearing write meet in one cycle, the clear is applied first, so the counter
 reads one afterwards.
+
+The scrub and soft-repair counts follow the same rule. A write of any value
+to ``SCRUB_MISMATCH``, ``SOFT_COUNTS``, ``ECC_EVENTS`` or ``ECC_LOST`` clears
+every field of that register, and an event in the same cycle is counted after
+the clear. ``SCRUB_MISMATCH.FIRST`` then takes the macro of that event.
+``ECC_LOST`` can grow by up to M in one cycle. Writing one to
+``SOFT_STATUS.NO_SPARE`` clears it and leaves ``MACRO`` and ``COLUMN``, and a
+"no spare" answer in the same cycle keeps it set.
 
 An event sets its bit in ``IRQ_STATUS``. Writing one to the bit clears it, and
 when an event and the clearing write meet in one cycle the bit stays set. Each
