@@ -32,6 +32,10 @@ package cpn_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int WORD_W = 32;
+  // Byte enables of a word, on the flight ports only
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int KEEP_W = WORD_W / 8;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int SEQ_W = 16;
   localparam int LEN_W = 11;
   localparam int NODE_W = 6;
@@ -125,6 +129,21 @@ package cpn_pkg;
     macro_type: {{(MAX_MACROS - 4) {2'd0}}, 2'd3, 2'd2, 2'd1, 2'd0},
     idcode: 32'h1CA5_E001
   };
+
+  // Flight build of the default sizes, unused in the ground build
+  /* verilator lint_off UNUSEDPARAM */
+  localparam cpn_cfg_t CPN_CFG_FLIGHT = '{
+    build: BUILD_FLIGHT,
+    num_nodes: CPN_CFG_DEFAULT.num_nodes,
+    bus_width: CPN_CFG_DEFAULT.bus_width,
+    channels: CPN_CFG_DEFAULT.channels,
+    log_depth: CPN_CFG_DEFAULT.log_depth,
+    num_macros: CPN_CFG_DEFAULT.num_macros,
+    geom: CPN_CFG_DEFAULT.geom,
+    macro_type: CPN_CFG_DEFAULT.macro_type,
+    idcode: CPN_CFG_DEFAULT.idcode
+  };
+  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Configuration helpers
