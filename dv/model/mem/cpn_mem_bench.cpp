@@ -187,6 +187,26 @@ bool MemBench::run_traffic(uint64_t max_cycles) {
   return done && data_errors_ == 0;
 }
 
+bool MemBench::corrected_read(const MacroTraffic& t, const RepairGeom& g, const Pending& pending,
+                              const RawBits& got, uint32_t* bit) const {
+  int wrong = -1;
+  for (uint32_t io = 0; io < g.width; ++io) {
+    if (got.get(io) == pending.expect.get(io)) continue;
+    if (wrong >= 0) return false;
+    wrong = static_cast<int>(io);
+  }
+  if (wrong < 0) return false;
+  const uint32_t colsel = pending.addr % g.col_mux;
+  for (const StuckColumn& stuck : t.stuck) {
+    if (stuck.io == static_cast<uint32_t>(wrong) && stuck.colsel == colsel &&
+        got.get(stuck.io) == stuck.value) {
+      *bit = stuck.io;
+      return true;
+    }
+  }
+  return false;
+}
+
 void MemBench::on_func(int macro, const uint32_t* rdata, bool bist_active, uint32_t* req,
                        uint32_t* ecc) {
   MacroTraffic& t = traffic_.at(macro);
@@ -202,19 +222,38 @@ void MemBench::on_func(int macro, const uint32_t* rdata, bool bist_active, uint3
     for (int k = 0; k < kRawWords; ++k) got.word[k] = rdata[k];
     got.word[4] &= 0xFFFF;
     ++reads_checked_;
-    if (pending.due != call || got != pending.expect) {
+    uint32_t bit = 0;
+    if (pending.due == call && got != pending.expect && corrected_read(t, g, pending, got, &bit)) {
+      ++t.corrected;
+      t.last_corrected = h.cycle();
+      ++t.events;
+      ++t.accepted;
+      ecc[0] = (1u << 22) | ((pending.addr & 0x3FFF) << 8) | (bit & 0xFF);
+    } else if (pending.due != call || got != pending.expect) {
       ++data_errors_;
       if (data_errors_ <= 10) {
         h.fail("macro %d read of address %u: got %s, expected %s (repair %s)", macro, pending.addr,
                got.hex(g.width).c_str(), pending.expect.hex(g.width).c_str(),
                describe_word(states_[macro].word).c_str());
       }
+    } else if (t.storm) {
+      const bool outside = h.random(8) == 0;
+      const uint32_t storm_bit = outside ? g.width + static_cast<uint32_t>(h.random(256 - g.width))
+                                         : static_cast<uint32_t>(h.random(g.width));
+      ++t.events;
+      if (!outside) ++t.accepted;
+      ecc[0] = (1u << 22) | ((pending.addr & 0x3FFF) << 8) | storm_bit;
     }
   }
 
   // issue the next access
   for (int k = 0; k < kReqWords; ++k) req[k] = 0;
-  if (bist_active || t.ops.empty()) return;
+  if (bist_active) return;
+  if (t.ops.empty() && generating_ && t.generator) {
+    FuncOp next;
+    if (t.generator(&next)) t.ops.push_back(next);
+  }
+  if (t.ops.empty()) return;
   FuncOp op = t.ops.front();
   t.ops.pop_front();
   const uint32_t addr = op.addr % g.depth;
@@ -228,7 +267,41 @@ void MemBench::on_func(int macro, const uint32_t* rdata, bool bist_active, uint3
     auto known = t.shadow.find(addr);
     if (known != t.shadow.end()) t.reads.push_back({call + 2, addr, known->second});
   }
-  t.raw.push_back(expect);
+  if (checking_raw_) t.raw.push_back(expect);
+}
+
+void MemBench::add_stuck_column(int macro, uint32_t io, uint32_t colsel, bool value) {
+  const RepairGeom g = geom(macro);
+  const uint32_t column = phys_col(io, colsel, g.col_mux, g.mirror);
+  for (uint32_t row = 0; row < g.raw_rows(); ++row) array(macro).add_stuck(row, column, value);
+  traffic_.at(macro).stuck.push_back({io, colsel, value});
+}
+
+void MemBench::start_traffic(bool check_raw) {
+  checking_raw_ = check_raw;
+  generating_ = true;
+  h.set_func_traffic(true);
+}
+
+bool MemBench::stop_traffic(uint64_t max_cycles) {
+  generating_ = false;
+  bool done = h.wait_until(
+      [this] {
+        for (const MacroTraffic& t : traffic_) {
+          if (!t.ops.empty() || !t.reads.empty()) return false;
+        }
+        return true;
+      },
+      max_cycles, "the last functional reads");
+  h.set_func_traffic(false);
+  h.cycles(2);
+  checking_raw_ = false;
+  for (MacroTraffic& t : traffic_) {
+    t.ops.clear();
+    t.reads.clear();
+    t.raw.clear();
+  }
+  return done;
 }
 
 void MemBench::on_raw(int macro, bool we, uint32_t addr, const RawBits& wdata) {

@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <optional>
 #include <vector>
@@ -74,6 +75,29 @@ class MemBench {
   uint64_t raw_checked() const { return raw_checked_; }
   int data_errors() const { return data_errors_; }
 
+  // Open-ended traffic: each macro takes its next access from its generator whenever its
+  // queue is empty. Stopping lets the reads in flight return.
+  using Generator = std::function<bool(FuncOp* op)>;
+  void set_generator(int macro, Generator generator) { traffic_.at(macro).generator = std::move(generator); }
+  void start_traffic(bool check_raw);
+  bool stop_traffic(uint64_t max_cycles = 200);
+  // Last value written to each address, as the traffic knows it
+  const std::map<uint32_t, RawBits>& shadow(int macro) const { return traffic_.at(macro).shadow; }
+
+  // SECDED of the system: a stuck physical column of IO io at column select colsel.
+  // A read whose only wrong bit is io, at that column select and with the stuck value,
+  // is taken as corrected and reported on ecc_event in the next cycle. Any other wrong
+  // read is a data error.
+  void add_stuck_column(int macro, uint32_t io, uint32_t colsel, bool value);
+  uint64_t corrected_reads(int macro) const { return traffic_.at(macro).corrected; }
+  uint64_t last_corrected_cycle(int macro) const { return traffic_.at(macro).last_corrected; }
+  // Storm mode: every read of the macro that returns the right data also reports an
+  // event, for a random bit below W or, one time in eight, a bit at or above W
+  void set_ecc_storm(int macro, bool on) { traffic_.at(macro).storm = on; }
+  uint64_t ecc_events_sent(int macro) const { return traffic_.at(macro).events; }
+  // Events sent for a bit below W, which the wrapper accepts
+  uint64_t ecc_events_accepted(int macro) const { return traffic_.at(macro).accepted; }
+
   // MBIST: predicted outcome of a run of program on each selected macro
   MbistOutcome predict(int macro, const MarchProgram& program, bool raw, bool analyze);
   // Sends an MBIST command through the sender; returns its sequence number
@@ -100,13 +124,28 @@ class MemBench {
     uint32_t addr;
     RawBits data;
   };
+  struct StuckColumn {
+    uint32_t io;
+    uint32_t colsel;
+    bool value;
+  };
   struct MacroTraffic {
     std::deque<FuncOp> ops;
     std::deque<Pending> reads;
     std::deque<RawExpect> raw;
     std::map<uint32_t, RawBits> shadow;
     uint64_t calls = 0;
+    Generator generator;
+    std::vector<StuckColumn> stuck;
+    bool storm = false;
+    uint64_t corrected = 0;
+    uint64_t last_corrected = 0;
+    uint64_t events = 0;
+    uint64_t accepted = 0;
   };
+
+  bool corrected_read(const MacroTraffic& t, const RepairGeom& g, const Pending& pending,
+                      const RawBits& got, uint32_t* bit) const;
 
   void on_func(int macro, const uint32_t* rdata, bool bist_active, uint32_t* req, uint32_t* ecc);
   void on_raw(int macro, bool we, uint32_t addr, const RawBits& wdata);
@@ -115,6 +154,7 @@ class MemBench {
   std::vector<MacroTraffic> traffic_;
   std::vector<WordChange> word_changes_;
   bool checking_raw_ = false;
+  bool generating_ = false;
   uint64_t reads_checked_ = 0;
   uint64_t raw_checked_ = 0;
   int data_errors_ = 0;

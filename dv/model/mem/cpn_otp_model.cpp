@@ -36,6 +36,7 @@ bool OtpModel::ready() const { return cycle + 1 >= next_accept_ && queue_.size()
 
 void OtpModel::request(uint32_t addr) {
   if (image_.empty() && default_image) image_ = default_image();
+  if (on_request) on_request(addr);
   if (requests == 0) first_request_cycle = cycle;
   ++requests;
   queue_.push_back({addr, cycle + static_cast<uint64_t>(interval_) - 1});

@@ -4,6 +4,7 @@
 #define CPN_OTP_MODEL_H
 
 #include <cstdint>
+#include <functional>
 #include <unordered_map>
 #include <vector>
 
@@ -24,6 +25,8 @@ class OtpModel {
   void set_interval(int cycles) { interval_ = cycles; }
   // Image used when none was set, built on the first request
   std::vector<uint32_t> (*default_image)() = nullptr;
+  // Called for every request taken, before it is queued
+  std::function<void(uint32_t addr)> on_request;
 
   bool ready() const;
   void request(uint32_t addr);
