@@ -1885,12 +1885,19 @@ A ``CTRL`` write whose ``RESP_T`` is outside 1 to 16 changes nothing and is
 answered with an error. ``RESP_RS`` and ``RESP_T`` apply to responses whose
 first word leaves after the write is answered. ``RESULT_ROUTE`` applies to
 FAIL_LOG and MBIST_RESULT packets started after the write, and a packet
-already started goes to its old destination. ``NET_OWNER`` applies to packets
-dispatched after the write. A packet that has been accepted but is still
-waiting in the packet buffer when the write arrives can be dispatched under
-either owner, so the order of such a write and such a packet is free. A pattern that the old owner has partly sent is
-abandoned as described in Pattern abort, so the new owner always starts a new
-pattern.
+already started goes to its old destination.
+
+A ``NET_OWNER`` write takes effect at one point in the order in which packets
+of both sources were accepted. Every STREAM and CONFIG before that point is
+judged under the old owner, and every one after it under the new owner. The
+point lies after every packet whose ACK or ERROR left before the write was
+issued, and before every packet whose last word was taken at the test port,
+or whose ``OFFER`` was written, after the write was answered. A packet in
+between, accepted but still waiting in the packet buffer when the write
+arrives, can fall on either side. A model must therefore accept either
+outcome for such a packet, but never an old-owner outcome after a new-owner
+outcome. A pattern that the old owner has partly sent is abandoned as
+described in Pattern abort, so the new owner always starts a new pattern.
 
 Error counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2086,11 +2093,34 @@ depositing a value into it, at the hierarchical paths below (from
 Path of the copies (``copy_a``, ``copy_b``, ``copy_c``)          Type                  Contents
 ================================================================ ===================== ==============================
 ``u_core.u_scan_net.g_node[k].u_node.u_cfg``                     ``cpn_node_cfg_t``    Configuration of node k
-``u_core.u_scan_net.u_root.u_geometry``                          root geometry         F, P and derived sizes
+``u_core.u_scan_net.u_root.u_geometry``                          47 bits, below        Pattern geometry in force
+``u_core.u_scan_net.u_root.u_table``                             5N + 1 bits, below    Active flags and capture
+                                                                                       windows of every node
 ``u_core.g_wrap[m].u_wrap.u_word_reg``                           ``cpn_repair_word_t`` Repair word of macro m
 ``u_core.g_wrap[m].u_wrap.u_modified_reg``                       1 bit                 Modified flag of macro m
 ``u_core.g_wrap[m].u_wrap.u_state_reg``                          8 bits                Spare pending and aged bits
 ================================================================ ===================== ==============================
+
+The two registers of the root hold what the root must know of the
+configuration ahead of the chain. ``u_geometry`` is written when the
+end-of-configuration marker leaves the root, and ``u_table`` at the edge where
+the root takes the last word of a CONFIG. N is ``num_nodes``, and node k's
+fields are at the bits given.
+
+============== ================== ==================================================
+Register       Bits               Field
+============== ================== ==================================================
+``u_geometry`` 46:34              F (``frame_bits``, at least B)
+``u_geometry`` 33:21              F - B
+``u_geometry`` 20:5               P - 1 (``frames_minus1``)
+``u_geometry`` 4:0                G, the gap after a capture marker
+``u_table``    5N                 Some node is active (``net_any_active``)
+``u_table``    4N + k             Node k is active
+``u_table``    4k + 3 to 4k       C_k - 1 of node k (``capture_minus1``)
+============== ================== ==================================================
+
+An upset of one copy of either root register changes neither the gap after
+any capture marker nor whether a STREAM is refused for want of an active host.
 
 The ``disagree`` output of each register is high while its copies differ, and
 it must be low again one cycle after an upset.

@@ -28,10 +28,13 @@ module cpn_net_root
   localparam int unsigned GROUPS = (N + 7) / 8;
   localparam int unsigned PATTERN_WORDS_W = 25;
   localparam int unsigned PRODUCT_W = 30;
-  localparam int unsigned FRAME_LOW_W = 6;
+  localparam int unsigned FRAME_LOW_W = 5;
+  localparam int unsigned FRAME_MID_W = 4;
+  localparam int unsigned FRAME_HIGH_LSB = FRAME_LOW_W + FRAME_MID_W;
   localparam int unsigned FRAMES_W = SHIFT_W + 1;
   localparam int unsigned LOW_PRODUCT_W = FRAMES_W + FRAME_LOW_W;
-  localparam int unsigned HIGH_PRODUCT_W = FRAMES_W + FRAME_W - FRAME_LOW_W;
+  localparam int unsigned MID_PRODUCT_W = FRAMES_W + FRAME_MID_W;
+  localparam int unsigned HIGH_PRODUCT_W = FRAMES_W + FRAME_W - FRAME_HIGH_LSB;
   localparam int unsigned CAPTURE_MAX = 16;
   localparam int unsigned DRAIN_CYCLES = N + NET_LOG_LATENCY + 2;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
@@ -61,6 +64,13 @@ module cpn_net_root
     logic      clear_others;
     geometry_t geometry;
   } end_op_t;
+
+  // Per-node table ahead of the chain, as the nodes will hold it
+  typedef struct packed {
+    logic              any_active;
+    logic [N-1:0]      active;
+    logic [N-1:0][3:0] capture_minus1;
+  } node_table_t;
 
   localparam geometry_t GEOMETRY_RESET = '{
       frame_bits: FRAME_W'(B),
@@ -95,6 +105,10 @@ module cpn_net_root
   logic            [                3:0] shadow_capture        [     N];
   logic            [              N-1:0] node_active;
   logic            [                3:0] node_capture          [     N];
+  node_table_t                           node_table;
+  node_table_t                           table_next;
+  logic                                  table_write;
+  logic                                  table_disagree;
   logic            [              N-1:0] new_active;
   logic            [                3:0] new_capture           [     N];
   logic            [                1:0] settle;
@@ -109,6 +123,7 @@ module cpn_net_root
   logic                                  abort_wait;
   logic                                  abort_push;
   logic            [  LOW_PRODUCT_W-1:0] product_low;
+  logic            [  MID_PRODUCT_W-1:0] product_mid;
   logic            [ HIGH_PRODUCT_W-1:0] product_high;
   logic            [PATTERN_WORDS_W-1:0] last_word;
   logic            [PATTERN_WORDS_W-1:0] words_taken;
@@ -243,19 +258,9 @@ module cpn_net_root
     if (!rst_n) begin
       named <= '0;
       shadow_active <= '0;
-      node_active <= '0;
-      net_any_active <= 1'b0;
-      for (int n = 0; n < N; n++) begin
-        shadow_capture[n] <= '0;
-        node_capture[n]   <= '0;
-      end
+      for (int n = 0; n < N; n++) shadow_capture[n] <= '0;
     end else if (config_eop) begin
       named <= '0;
-      if (config_total >= LEN_W'(2)) begin
-        node_active <= new_active;
-        node_capture <= new_capture;
-        net_any_active <= |new_active;
-      end
     end else if (record_done) begin
       for (int n = 0; n < N; n++) begin
         if (record.node == NODE_W'(n)) begin
@@ -267,16 +272,45 @@ module cpn_net_root
     end
   end
 
+  // Hold the table in force in a voted register, since it sets the quiet
+  // gap and the STREAM refusal
+  assign table_write = config_eop && (config_total >= LEN_W'(2));
+
+  always_comb begin
+    table_next.any_active = |new_active;
+    table_next.active = new_active;
+    for (int n = 0; n < N; n++) table_next.capture_minus1[n] = new_capture[n];
+  end
+
+  cpn_tmr_reg #(
+      .T          (node_table_t),
+      .RESET_VALUE('0)
+  ) u_table (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (table_write),
+      .write_data(table_next),
+      .value     (node_table),
+      .disagree  (table_disagree)
+  );
+
+  assign node_active = node_table.active;
+  assign net_any_active = node_table.any_active;
+
+  always_comb begin
+    for (int n = 0; n < N; n++) node_capture[n] = node_table.capture_minus1[n];
+  end
+
   // Settle the new geometry over three cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) settle <= '0;
-    else if (config_eop && config_total >= LEN_W'(2)) settle <= SETTLE_CYCLES;
+    else if (table_write) settle <= SETTLE_CYCLES;
     else if (settle == 2'd1) settle <= op_ready ? 2'd0 : 2'd1;
     else if (settle != '0) settle <= settle - 2'd1;
   end
 
   // Stage the pattern size over the settle cycles: clamp and count frames,
-  // form two partial products, then add them into the index of the last
+  // form three partial products, then add them into the index of the last
   // payload word
   assign frame_bits_eff = (pend_frame_bits < FRAME_W'(B)) ? FRAME_W'(B) : pend_frame_bits;
 
@@ -285,8 +319,9 @@ module cpn_net_root
       settle_frame_bits <= FRAME_W'(B);
       settle_frame_less_bus <= '0;
       settle_frames <= FRAMES_W'(1);
-      product_low <= LOW_PRODUCT_W'(B);
-      product_high <= '0;
+      product_low <= LOW_PRODUCT_W'(B % (1 << FRAME_LOW_W));
+      product_mid <= MID_PRODUCT_W'((B >> FRAME_LOW_W) % (1 << FRAME_MID_W));
+      product_high <= HIGH_PRODUCT_W'(B >> FRAME_HIGH_LSB);
       last_word <= '0;
       all_windows <= '0;
       for (int g = 0; g < GROUPS; g++) group_windows[g] <= '0;
@@ -310,7 +345,8 @@ module cpn_net_root
       if (settle == 2'd2) begin
         settle_frame_less_bus <= settle_frame_bits - FRAME_W'(B);
         product_low <= settle_frames * settle_frame_bits[FRAME_LOW_W-1:0];
-        product_high <= settle_frames * settle_frame_bits[FRAME_W-1:FRAME_LOW_W];
+        product_mid <= settle_frames * settle_frame_bits[FRAME_HIGH_LSB-1:FRAME_LOW_W];
+        product_high <= settle_frames * settle_frame_bits[FRAME_W-1:FRAME_HIGH_LSB];
         begin
           logic [CAPTURE_MAX-1:0] windows;
           windows = '0;
@@ -320,7 +356,8 @@ module cpn_net_root
       end
       if (settle == 2'd1) begin
         last_word <= PATTERN_WORDS_W'((PRODUCT_W'(product_low) +
-            (PRODUCT_W'(product_high) << FRAME_LOW_W) - PRODUCT_W'(1)) >> 5);
+            (PRODUCT_W'(product_mid) << FRAME_LOW_W) +
+            (PRODUCT_W'(product_high) << FRAME_HIGH_LSB) - PRODUCT_W'(1)) >> 5);
       end
     end
   end
@@ -482,7 +519,7 @@ module cpn_net_root
     end else if (abort_send) begin
       // Restart at frame zero, and hold the chain for the margin so that the
       // dropped pattern's last compares are logged before the next first word
-      in_pattern <= 1'b0;
+      in_pattern <= '0;
       subword <= '0;
       frame_pos <= '0;
       frames_left <= geometry.frames_minus1;
@@ -544,6 +581,7 @@ module cpn_net_root
       |-> patterns_ahead <= PATTERN_W'(1))
   else $error("cpn_net_root: pattern started before its log bank was read");
   assert property (@(posedge clk) disable iff (!rst_n) geometry_disagree |=> !geometry_disagree);
+  assert property (@(posedge clk) disable iff (!rst_n) table_disagree |=> !table_disagree);
   assert property (@(posedge clk) disable iff (!rst_n) abort_pattern |-> !pkt_valid)
   else $error("cpn_net_root: abort inside a packet");
   assert property (@(posedge clk) disable iff (!rst_n) abort_send |-> in_pattern)
