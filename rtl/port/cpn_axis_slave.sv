@@ -17,7 +17,9 @@ module cpn_axis_slave (
     input  logic                       rx_ready,
     output logic [cpn_pkg::WORD_W-1:0] rx_data,
     output logic                       rx_last,
-    output logic                       rx_keep_ok
+    output logic                       rx_keep_ok,
+    // Port abort, during which the framer discards every word
+    input  logic                       rx_abort
 );
   import cpn_pkg::*;
 
@@ -30,6 +32,7 @@ module cpn_axis_slave (
     logic              keep_ok;
   } beat_t;
 
+  logic                keep_bad;
   beat_t               in_beat;
   beat_t               out_beat;
   logic                push;
@@ -38,9 +41,22 @@ module cpn_axis_slave (
   logic  [COUNT_W-1:0] count;
   logic  [COUNT_W-1:0] count_next;
 
-  // Check TKEEP on every word as it is taken
-  assign in_beat = '{data: s_axis_tdata, last: s_axis_tlast, keep_ok: &s_axis_tkeep};
+  // Check TKEEP on every word as it is taken. The framer looks at TKEEP on body
+  // words only, so a partial header word is carried to the words after it, up
+  // to the packet's TLAST. Nothing is carried out of a port abort.
+  assign in_beat = '{
+          data: s_axis_tdata,
+          last: s_axis_tlast,
+          keep_ok: &s_axis_tkeep && !keep_bad
+      };
   assign push = s_axis_tvalid && s_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) keep_bad <= 1'b0;
+    else if (rx_abort) keep_bad <= 1'b0;
+    else if (push) keep_bad <= !in_beat.keep_ok && !s_axis_tlast;
+  end
+
   assign pop = rx_valid && rx_ready;
 
   cpn_fifo #(

@@ -96,7 +96,8 @@ module cpn_top_flight
       .rx_ready(rx_ready),
       .rx_data(rx_data),
       .rx_last(rx_last),
-      .rx_keep_ok(rx_keep_ok)
+      .rx_keep_ok(rx_keep_ok),
+      .rx_abort(port_abort)
   );
 
   // Responses out

@@ -39,6 +39,7 @@ module tb_flight_port;
   logic         [    WORD_W-1:0] rx_data;
   logic                          rx_last;
   logic                          rx_keep_ok;
+  logic                          rx_abort = 1'b0;
 
   logic                          tx_valid = 1'b0;
   logic                          tx_ready;
@@ -76,7 +77,8 @@ module tb_flight_port;
       .rx_ready(rx_ready),
       .rx_data(rx_data),
       .rx_last(rx_last),
-      .rx_keep_ok(rx_keep_ok)
+      .rx_keep_ok(rx_keep_ok),
+      .rx_abort(rx_abort)
   );
 
   cpn_axis_master u_master (
@@ -185,9 +187,13 @@ module tb_flight_port;
   time   slave_first_time;
   time   slave_last_time;
 
+  // A partial word marks every later word of its packet, up to TLAST
+  bit keep_bad = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       slave_expected.delete();
+      keep_bad = 1'b0;
     end else begin
       if (rx_valid && rx_ready) begin
         if (slave_expected.size() == 0) begin
@@ -210,11 +216,15 @@ module tb_flight_port;
         slave_delivered++;
       end
       if (s_tvalid && s_tready) begin
-        slave_expected.push_back('{data: s_tdata, last: s_tlast, keep_ok: &s_tkeep});
+        bit keep_ok;
+        keep_ok = &s_tkeep && !keep_bad;
+        slave_expected.push_back('{data: s_tdata, last: s_tlast, keep_ok: keep_ok});
+        keep_bad = !keep_ok && !s_tlast;
         slave_taken++;
         if (slave_taken == 1) slave_first_time = $time;
         slave_last_time = $time;
       end
+      if (rx_abort) keep_bad = 1'b0;
     end
   end
 
@@ -416,7 +426,15 @@ module tb_flight_port;
     send_gap_percent = 30;
     sink_stall_percent = 40;
     keep_error_percent = 5;
-    slave_send(WORDS);
+    fork
+      slave_send(WORDS);
+      repeat (20) begin
+        repeat ($urandom_range(50, 200)) @(negedge clk);
+        rx_abort = 1'b1;
+        repeat ($urandom_range(1, 8)) @(negedge clk);
+        rx_abort = 1'b0;
+      end
+    join
     drain_slave();
     if (slave_delivered != slave_taken || slave_taken != WORDS) begin
       fail($sformatf("%0d words sent, %0d taken, %0d delivered", WORDS, slave_taken, slave_delivered
