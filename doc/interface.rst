@@ -137,33 +137,184 @@ to zero on outputs and ignored on inputs.
 ``cpn_top_flight``
 ~~~~~~~~~~~~~~~~~~
 
-The flight top has the same ``clk``, ``rst_n``, OTP, scan, macro, interrupt
-and ``repair_ready`` ports. The test port and TAP are replaced as follows.
+The flight top wraps the same core as the ground top. Packets arrive on an
+AXI4-Stream slave, responses leave on an AXI4-Stream master, and the
+registers are reached through an APB4 slave. There is no TAP. The ``clk``,
+``rst_n``, OTP, scan, macro, interrupt and ``repair_ready`` ports are those
+of the ground top, and the paths of the voted registers (Voted registers)
+are the same below ``cpn_top_flight``.
 
-============================ ====== ====== =====================================
+The parameter ``CFG`` defaults to ``CPN_CFG_FLIGHT``, which has the sizes of
+``CPN_CFG_DEFAULT`` with ``build`` set to ``BUILD_FLIGHT``. Elaboration stops
+with an error when ``CFG.build`` is not ``BUILD_FLIGHT``.
+
+============================ ====== ====== ==================================================
 Port                         Dir    Width  Meaning
-============================ ====== ====== =====================================
+============================ ====== ====== ==================================================
 ``s_axis_tdata``             in     32     Ingress word
-``s_axis_tkeep``             in     4      Must be all ones
+``s_axis_tkeep``             in     4      Byte qualifiers, must be all ones
 ``s_axis_tlast``             in     1      Last word of a packet
-``s_axis_tvalid``            in     1
-``s_axis_tready``            out    1
+``s_axis_tvalid``            in     1      Ingress word valid
+``s_axis_tready``            out    1      Ingress word taken when valid and ready
 ``m_axis_tdata``             out    32     Egress word
 ``m_axis_tkeep``             out    4      Always all ones
 ``m_axis_tlast``             out    1      Last word of a response packet
-``m_axis_tvalid``            out    1
-``m_axis_tready``            in     1
+``m_axis_tvalid``            out    1      Egress word valid
+``m_axis_tready``            in     1      Egress word taken when valid and ready
 ``psel``                     in     1      APB4 select
-``penable``                  in     1
-``pwrite``                   in     1
+``penable``                  in     1      APB4 enable, high in the access phase
+``pwrite``                   in     1      Write when high
 ``paddr``                    in     12     Byte address, bits 1:0 ignored
-``pwdata``                   in     32
-``pstrb``                    in     4      Partial writes are ignored and answered with ``pslverr``
-``pprot``                    in     3      Ignored
-``pready``                   out    1
-``prdata``                   out    32
-``pslverr``                  out    1
-============================ ====== ====== =====================================
+``pwdata``                   in     32     Write data
+``pstrb``                    in     4      Write strobes, a write with any bit low is refused
+``pprot``                    in     3      Not checked
+``pready``                   out    1      Ends the access phase
+``prdata``                   out    32     Read data, valid while ``pready`` is high
+``pslverr``                  out    1      Access refused, valid while ``pready`` is high
+============================ ====== ====== ==================================================
+
+AXI4-Stream ports
+^^^^^^^^^^^^^^^^^
+
+A word moves on either stream at a rising edge of ``clk`` where TVALID and
+TREADY are both high. The streams have no TSTRB, TID, TDEST or TUSER. Each
+word carries its bytes as on the ground port, so ``s_axis_tdata`` bits 7:0
+are the lowest byte and the first RS symbol of the word.
+
+The slave takes packets exactly as the ground port does (Packets), and
+every packet ends with TLAST on its last word: the CRC-32 word with RS off,
+or the last parity word of the last codeword with RS on. The sender must
+hold TVALID, TDATA, TKEEP and TLAST of a word until it is taken, and it can
+leave gaps between any two words. ``s_axis_tready`` is driven from a register
+and never depends on ``s_axis_tvalid`` in the same cycle. It stays high
+while the packet buffer has room, so a sender that keeps TVALID high moves
+one word per cycle, across packet boundaries too (Throughput).
+
+Every flight packet must carry RS. A packet that breaks a port rule is
+dropped with the cause below, and the order of causes in ERROR decides
+when a packet breaks several rules.
+
+================================================ ========== ==================================================
+Case                                             Cause      What happens to the words
+================================================ ========== ==================================================
+The header check fails                           HEADER     Discarded up to and including the next word with
+                                                            TLAST. A word with TLAST where a header would
+                                                            start is discarded the same way
+``rs`` clear                                     RS_OFF     Body discarded up to the word with TLAST
+TLAST before the last word the header gives      FRAMING    Packet ends at that word, the next word starts a
+                                                            packet
+No TLAST on the last word the header gives       FRAMING    Words after it discarded up to the word with
+                                                            TLAST, not counted in the hunt count
+A word of the packet with a TKEEP bit low        FRAMING    Packet dropped as usual at its end
+================================================ ========== ==================================================
+
+TKEEP is checked on every word. The words of a packet are counted here from
+the first word after the previous TLAST up to the packet's own TLAST, header
+words included, so a header word with a TKEEP bit low drops a packet whose
+header check passes. A TKEEP fault is not carried past a reset or a word
+taken while ``PORT_CTRL.ABORT`` is set. Responses to these packets are
+described in Header failures, Packets dropped at the header and Last-word
+marker.
+
+The master sends every response packet with TLAST on its last word, and
+``m_axis_tkeep`` is always all ones. Every response carries RS with the t of
+``CTRL.RESP_T``. Once ``m_axis_tvalid`` is high it stays high, with
+``m_axis_tdata`` and ``m_axis_tlast`` unchanged, until the word is taken. The
+one exception is ``PORT_CTRL.ABORT`` (Port abort): from the first cycle after
+the APB write that sets it, ``m_axis_tvalid`` is low and the words on offer
+are discarded. ``m_axis_tready`` can be low for any number of cycles. The
+response path then waits, and nothing is lost except through ``ABORT``.
+
+While ``ABORT`` is set, ``s_axis_tready`` is high from the second cycle after
+the APB write that sets it, and every ingress word is discarded. Here the
+write ends at the rising edge at which ``pready`` is high, and the first
+cycle after the write is the cycle that follows that edge.
+
+APB4 port
+^^^^^^^^^
+
+The APB4 port reaches the registers of Registers, TAP and mailbox. Every
+access is one 32-bit word at the byte address ``paddr``. Bits 1:0 of
+``paddr`` are ignored, so the register offset is ``paddr[11:2]``. ``pprot``
+is not checked, and every access is carried out whatever its value.
+
+The block takes the access at the rising edge that ends its setup phase and
+passes it to the register file, which carries it out in the first cycle of
+the access phase. A read returns the register value of that cycle, and a
+write takes effect at the rising edge that ends it. Every access is carried
+out exactly once, however many wait states it takes, and an access ends only
+when ``pready`` is high. ``prdata`` and ``pslverr`` are valid in the cycle in
+which ``pready`` is high.
+
+==================================================== ============
+Access                                               Wait states
+==================================================== ============
+Any register, including a refused access             1
+``MBX_OUT_DATA`` read while ``LEVEL`` is not zero    2
+==================================================== ============
+
+No access waits for the repair bus. A write to ``REPAIR_SEL`` ends with one
+wait state like any other write, and the READ that it starts runs on the
+repair bus after it (Repair-register read). With ``repair_ready`` high, a
+read of ``REPAIR_FLAGS`` whose access phase starts at least 8 + 2K cycles
+after the cycle in which ``pready`` ended the ``REPAIR_SEL`` write sees
+``DONE`` set, where K is the repair bus depth (Repair bus). The bound
+allows for all four other sources of the repair bus being served first.
+Before ``repair_ready``, the READ waits for the end of the boot load.
+
+An access ends with ``pslverr`` high in these cases:
+
+* a write whose ``pstrb`` is not all ones, which changes no register and
+  pushes nothing into the mailbox (a read ignores ``pstrb``),
+* an address that is not in the register map, for a read or a write, which
+  changes nothing and reads zero,
+* a write to a read-only (RO) register, which changes nothing,
+* every access that the register sections answer with an error: a ``CTRL``
+  write with ``RESP_T`` out of range, a ``REPAIR_SEL`` write while ``BUSY``
+  is set, the refused mailbox accesses (Mailbox) and an ``MBX_OUT_DATA`` read
+  with ``LEVEL`` zero.
+
+The APB4 port and the AXI4-Stream slave are independent sources. Where they
+meet on one resource, the rules of the register and packet sections apply:
+packets from the port and the mailbox are ordered only at packet
+granularity, a ``CTRL`` write applies to responses whose first word leaves
+after the write ends, and ``NET_OWNER`` and ``PORT_CTRL`` writes act as
+those registers describe.
+
+Resets of the flight top
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``rst_n`` is the only reset of the flight top, and every port, the APB4
+port included, is in its domain. A reset therefore clears everything that
+Clocks and resets lists, every register and both mailboxes. While ``rst_n``
+is low and until the third rising edge after its release,
+``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low, so no port
+takes or offers a transfer. The first ingress word can be taken at the
+fourth rising edge after the release.
+
+Traffic that meets a reset is handled as follows:
+
+* Ingress. Every packet not yet applied (After the verdict) is lost, with
+  the words being received, and the sequence numbers restart at zero. After
+  the release, the first word taken starts a packet.
+  A sender that resumes in the middle of a packet fails the header check,
+  so its words are discarded up to TLAST and counted, and ERROR HEADER is
+  sent once a header passes.
+* Egress. ``m_axis_tvalid`` falls as soon as ``rst_n`` is asserted. The rest
+  of the response on offer and every response not yet sent are lost, so the
+  receiver can see a response without its TLAST and must drop it. Response
+  sequence numbers restart at zero.
+* APB4. An access that has not ended when ``rst_n`` is asserted is neither
+  lost nor carried out twice. ``pready`` stays low, and the reset undoes
+  whatever its request had done, because every register returns to its
+  reset value. A master that holds the access through the reset sees it
+  carried out once after the release, on the registers as the reset left
+  them. The block takes it at the third rising edge after the release, and
+  it ends at the fifth. An ``MBX_OUT_DATA`` read finds the mailbox empty at
+  that point and ends with ``pslverr``.
+
+An access whose setup phase is the first cycle after the release also ends
+at the fifth rising edge after the release.
 
 Packets
 -------
