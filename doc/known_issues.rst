@@ -16,11 +16,15 @@ Features not built
 
    * - Feature
      - Reason and effect
-   * - Flight top (``cpn_top_flight``) with its AXI4-Stream and APB4 adapters
-     - Later work. The flight rules of the framer and the response framer
-       (TLAST, TKEEP, RS mandatory) are built and tested in the packet-path
-       unit testbench only. ``make lint`` and ``make elab`` cover the ground
-       build only.
+   * - Flight build in ``make lint`` and ``make elab``
+     - The two targets read the ground build only. The flight top passes
+       Verilator ``-Wall``, slang and the elaboration check when they are run
+       by hand on ``rtl/flight.f``, but CI does not run them yet.
+   * - ``pslverr`` on a write to a read-only register
+     - The register file ignores such a write without flagging an error, so
+       the flight top ends it with ``pslverr`` low, against the APB4 rules of
+       the specification. It needs the register file to flag writes to its
+       read-only offsets.
    * - Periodic repair scrub, RESTORE and COMMIT from the loader
      - Flight features, later work. ``SCRUB_INTERVAL`` has no effect and
        ``irq_scrub_mismatch`` stays low. The wrapper executes RESTORE and
