@@ -32,6 +32,11 @@ repair registers for up to 512 SRAM macros.
   directions, IEEE 1149.1 TAP with IDCODE, BYPASS and a register-access data
   register behind Gray-coded FIFOs, OTP read port, per-core scan ports and
   per-macro functional, raw, ECC and repair-word ports.
+- Flight top `cpn_top_flight`: the same core behind an AXI4-Stream slave for
+  packets and an AXI4-Stream master for responses, both 32 bits with TLAST
+  and a registered TREADY, and an APB4 slave for the registers with one wait
+  state (two for a mailbox read). TLAST, TKEEP and RS are enforced on every
+  packet, and every response is RS-coded.
 - Packet path: header check with CRC-8 and hunting, length and type checks,
   RS decoding at four symbols per cycle with three codewords in flight,
   CRC-32 check, verdict with the sequence rule, an 8 KiB commit-or-rollback
@@ -49,7 +54,7 @@ repair registers for up to 512 SRAM macros.
   elements, and a redundancy analyzer per engine with must-repair and an
   exact search over spare rows.
 
-What is not built yet (the flight top, scrub and soft repair, coverage,
+What is not built yet (scrub and soft repair, coverage,
 formal and layout) is listed in [doc/known_issues.rst](doc/known_issues.rst).
 The specification of every port, packet and register is
 [doc/interface.rst](doc/interface.rst), the review of the plan is
