@@ -103,7 +103,8 @@ module cpn_resp_framer
   end
   assign start_rs = FLIGHT || resp_rs;
 
-  // Build the header of the next packet
+  // Build the header of the next packet. Its check byte is added in R_HDR0
+  // and the sequence number advanced there, off the arbitration path.
   always_comb begin
     start_hdr = '0;
     start_hdr.sync = SYNC_BYTE;
@@ -112,7 +113,6 @@ module cpn_resp_framer
     start_hdr.t_minus1 = start_rs ? 4'(start_t - 5'd1) : 4'd0;
     start_hdr.length = in_beat.desc.length;
     start_hdr.seq = resp_seq[in_beat.desc.dest];
-    start_hdr.crc8 = cpn_crc8(start_hdr[63:8]);
   end
 
   // A packet starts once the encoder has emptied
@@ -230,12 +230,17 @@ module cpn_resp_framer
             pkt_t <= start_t;
             pkt_dw <= data_words_table[4'(start_t-5'd1)];
             header <= start_hdr;
-            resp_seq[in_beat.desc.dest] <= resp_seq[in_beat.desc.dest] + SEQ_W'(1);
             body_left <= BODY_W'(in_beat.desc.length) + BODY_W'(1);
             cw_left <= '0;
           end
         end
-        R_HDR0: if (direct_ready) state <= R_HDR1;
+        R_HDR0: begin
+          header[7:0] <= cpn_crc8(header[63:8]);
+          if (direct_ready) begin
+            state <= R_HDR1;
+            resp_seq[dest] <= resp_seq[dest] + SEQ_W'(1);
+          end
+        end
         R_HDR1: if (direct_ready) state <= R_BODY;
         default: begin
           if (body_take) begin

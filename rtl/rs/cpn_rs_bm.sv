@@ -39,17 +39,18 @@ module cpn_rs_bm
   logic                                step;
 
   // Polynomials: Lambda, its partner B, Omega, and x times Omega's partner
-  cpn_gf_t                             lambda         [ RS_LOCATOR_LEN];
-  cpn_gf_t                             partner        [ RS_LOCATOR_LEN];
-  cpn_gf_t                             omega          [       RS_MAX_T];
-  cpn_gf_t                             theta          [       RS_MAX_T];
+  cpn_gf_t                             lambda         [RS_LOCATOR_LEN];
+  cpn_gf_t                             partner        [RS_LOCATOR_LEN];
+  cpn_gf_t                             omega          [      RS_MAX_T];
+  cpn_gf_t                             theta          [      RS_MAX_T];
   // Gamma is kept as its eight multiples by alpha^k, which cuts the logic
   // depth and spreads the fanout of the gamma products on the critical path
   cpn_gf_multiples_t                   gamma;
 
-  // Syndromes S_(r-i) lined up against lambda_i, and the ones still to come
-  cpn_gf_t                             window         [ RS_LOCATOR_LEN];
-  cpn_gf_t                             queue          [RS_MAX_PARITY-1];
+  // Coefficients r + i of Lambda * S and of B * S. The discrepancy of
+  // iteration r is the first of them, so it comes straight from a register.
+  cpn_gf_t                             lambda_synd    [ RS_MAX_PARITY];
+  cpn_gf_t                             partner_synd   [ RS_MAX_PARITY];
 
   cpn_gf_t                             discrepancy;
   logic                                swap;
@@ -61,12 +62,7 @@ module cpn_rs_bm
   assign last_iteration = ITER_W'({key_cw.t, 1'b0} - 1'b1);
 
   // Discrepancy of iteration r
-  always_comb begin
-    discrepancy = '0;
-    for (int i = 0; i < RS_LOCATOR_LEN; i++) begin
-      discrepancy ^= cpn_gf_mul(lambda[i], window[i]);
-    end
-  end
+  assign discrepancy = lambda_synd[0];
 
   // Swap when the discrepancy is nonzero and 2L <= r
   assign swap = (discrepancy != '0) &&
@@ -114,13 +110,15 @@ module cpn_rs_bm
       for (int i = 0; i < RS_LOCATOR_LEN; i++) begin
         lambda[i]  <= (i == 0) ? 8'h01 : 8'h00;
         partner[i] <= (i == 0) ? 8'h01 : 8'h00;
-        window[i]  <= (i == 0) ? syndrome[0] : 8'h00;
       end
       for (int i = 0; i < RS_MAX_T; i++) begin
         omega[i] <= 8'h00;
         theta[i] <= (i == 0) ? 8'h01 : 8'h00;
       end
-      for (int j = 0; j < RS_MAX_PARITY - 1; j++) queue[j] <= syndrome[j+1];
+      for (int i = 0; i < RS_MAX_PARITY; i++) begin
+        lambda_synd[i]  <= syndrome[i];
+        partner_synd[i] <= syndrome[i];
+      end
     end else if (step) begin
       // Lambda' = gamma * Lambda - delta * x * B
       for (int i = 0; i < RS_LOCATOR_LEN; i++) begin
@@ -144,11 +142,15 @@ module cpn_rs_bm
       end
       if (swap) gamma <= cpn_gf_multiples(discrepancy);
 
-      // Shift the next syndrome into the window
-      window[0] <= queue[0];
-      for (int i = 1; i < RS_LOCATOR_LEN; i++) window[i] <= window[i-1];
-      for (int j = 0; j < RS_MAX_PARITY - 2; j++) queue[j] <= queue[j+1];
-      queue[RS_MAX_PARITY-2] <= 8'h00;
+      // Follow both products one coefficient on, as Lambda and B move
+      for (int i = 0; i < RS_MAX_PARITY - 1; i++) begin
+        cpn_gf_t scaled;
+        scaled = cpn_gf_mul_multiples(lambda_synd[i+1], gamma);
+        lambda_synd[i] <= scaled ^ cpn_gf_mul(discrepancy, partner_synd[i]);
+        if (swap) partner_synd[i] <= lambda_synd[i+1];
+      end
+      lambda_synd[RS_MAX_PARITY-1] <= cpn_gf_mul(discrepancy, partner_synd[RS_MAX_PARITY-1]);
+      if (swap) partner_synd[RS_MAX_PARITY-1] <= 8'h00;
     end
   end
 
