@@ -15,23 +15,24 @@ module tb_ram_1r1w_case #(
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
-  logic              write_en;
-  logic [ADDR_W-1:0] write_addr;
-  logic [ WIDTH-1:0] write_data;
-  logic              read_en;
-  logic [ADDR_W-1:0] read_addr;
-  logic [ WIDTH-1:0] read_data;
+  logic               write_en;
+  logic  [ADDR_W-1:0] write_addr;
+  logic  [ WIDTH-1:0] write_data;
+  logic               read_en;
+  logic  [ADDR_W-1:0] read_addr;
+  logic  [ WIDTH-1:0] read_data;
 
-  logic [ WIDTH-1:0] reference[DEPTH];
-  bit                written  [DEPTH];
-  logic [ WIDTH-1:0] expected;
-  bit                expected_known;
-  int                reads_checked;
-  int                same_address;
-  int                same_row;
-  int                back_to_back;
-  bit                last_read;
-  logic [ADDR_W-1:0] last_write_addr;
+  logic  [ WIDTH-1:0] reference       [DEPTH];
+  bit                 written         [DEPTH];
+  logic  [ WIDTH-1:0] expected;
+  string              label;
+  bit                 expected_known;
+  int                 reads_checked;
+  int                 same_address;
+  int                 same_row;
+  int                 back_to_back;
+  bit                 last_read;
+  logic  [ADDR_W-1:0] last_write_addr;
 
   cpn_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -93,7 +94,7 @@ module tb_ram_1r1w_case #(
   always @(negedge clk) begin
     if (expected_known && read_data !== expected) begin
       if (errors < 10) begin
-        $display("FAIL %s: read data %h, expected %h", NAME, read_data, expected);
+        $display("%s: read data %h, expected %h", label, read_data, expected);
       end
       errors <= errors + 1;
     end
@@ -121,6 +122,9 @@ module tb_ram_1r1w_case #(
     logic [ADDR_W-1:0] fifo_read;
     int unsigned lag;
 
+    // Name the case, with the run's tag if given
+    label = NAME;
+    if ($value$plusargs("tag=%s", label)) label = {NAME, label};
     done = 1'b0;
     errors = 0;
     reads_checked = 0;
@@ -140,21 +144,21 @@ module tb_ram_1r1w_case #(
     @(negedge clk);
 
     // Fill the array as a FIFO with the read one word behind the write
-    $display("%s: fill with reads one word behind", NAME);
+    $display("%s: fill with reads one word behind", label);
     for (int index = 0; index <= DEPTH; index++) begin
       drive(index < DEPTH, ADDR_W'(index), index > 0, ADDR_W'(index - 1));
     end
 
     // Read every word back to back
-    $display("%s: back-to-back sweep", NAME);
+    $display("%s: back-to-back sweep", label);
     for (int index = 0; index < DEPTH; index++) begin
       drive(1'b0, '0, 1'b1, ADDR_W'(index));
     end
 
     // Run random traffic in phases of changing density
-    $display("%s: %0d random cycles", NAME, CYCLES);
+    $display("%s: %0d random cycles", label, CYCLES);
     fifo_write = '0;
-    fifo_read = '0;
+    fifo_read  = '0;
     for (int cycle = 0; cycle < CYCLES; cycle += 200) begin
       write_percent = $urandom_range(100);
       read_percent = $urandom_range(100);
@@ -176,7 +180,7 @@ module tb_ram_1r1w_case #(
     end
 
     // Read everything once more
-    $display("%s: final sweep", NAME);
+    $display("%s: final sweep", label);
     for (int index = 0; index < DEPTH; index++) begin
       drive(1'b0, '0, 1'b1, ADDR_W'(index));
     end
@@ -184,15 +188,15 @@ module tb_ram_1r1w_case #(
     drive(1'b0, '0, 1'b0, '0);
 
     if (same_address == 0 || same_row == 0 || back_to_back == 0) begin
-      $display("FAIL %s: a case was not reached (same address %0d, same row %0d, back to back %0d)",
-               NAME, same_address, same_row, back_to_back);
+      $display("%s: a case was not reached (same address %0d, same row %0d, back to back %0d)",
+               label, same_address, same_row, back_to_back);
       errors = errors + 1;
     end
     if (errors == 0) begin
       $display("PASS %s (%0d reads checked, %0d same-address, %0d same-row, %0d back-to-back)",
-               NAME, reads_checked, same_address, same_row, back_to_back);
+               label, reads_checked, same_address, same_row, back_to_back);
     end else begin
-      $display("FAIL %s (%0d mismatches)", NAME, errors);
+      $display("FAIL %s (%0d mismatches)", label, errors);
     end
     done = 1'b1;
   end
@@ -214,20 +218,21 @@ module tb_ram_1p_case #(
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic              en;
-  logic              write_en;
-  logic [ADDR_W-1:0] addr;
-  logic [ WIDTH-1:0] write_data;
-  logic [ WIDTH-1:0] read_data;
+  logic               en;
+  logic               write_en;
+  logic  [ADDR_W-1:0] addr;
+  logic  [ WIDTH-1:0] write_data;
+  logic  [ WIDTH-1:0] read_data;
 
-  logic [ WIDTH-1:0] reference[DEPTH];
-  bit                written  [DEPTH];
-  logic [ WIDTH-1:0] expected;
-  bit                expected_known;
-  int                reads_checked;
-  int                write_after_read;
-  int                back_to_back;
-  bit                last_read;
+  logic  [ WIDTH-1:0] reference        [DEPTH];
+  bit                 written          [DEPTH];
+  logic  [ WIDTH-1:0] expected;
+  string              label;
+  bit                 expected_known;
+  int                 reads_checked;
+  int                 write_after_read;
+  int                 back_to_back;
+  bit                 last_read;
 
   cpn_ram_1p #(
       .WIDTH(WIDTH),
@@ -259,7 +264,7 @@ module tb_ram_1p_case #(
     end
     if (en && write_en) begin
       reference[addr] <= write_data;
-      written[addr] <= 1'b1;
+      written[addr]   <= 1'b1;
       if (last_read) write_after_read <= write_after_read + 1;
     end
     last_read <= en && !write_en;
@@ -269,7 +274,7 @@ module tb_ram_1p_case #(
   always @(negedge clk) begin
     if (expected_known && read_data !== expected) begin
       if (errors < 10) begin
-        $display("FAIL %s: read data %h, expected %h", NAME, read_data, expected);
+        $display("%s: read data %h, expected %h", label, read_data, expected);
       end
       errors <= errors + 1;
     end
@@ -289,6 +294,9 @@ module tb_ram_1p_case #(
     logic [ADDR_W-1:0] previous;
     logic [ADDR_W-1:0] address;
 
+    // Name the case, with the run's tag if given
+    label = NAME;
+    if ($value$plusargs("tag=%s", label)) label = {NAME, label};
     done = 1'b0;
     errors = 0;
     reads_checked = 0;
@@ -305,12 +313,12 @@ module tb_ram_1p_case #(
     @(negedge clk);
 
     // Fill, then read every word back to back
-    $display("%s: fill and back-to-back sweep", NAME);
+    $display("%s: fill and back-to-back sweep", label);
     for (int index = 0; index < DEPTH; index++) drive(1'b1, 1'b1, ADDR_W'(index));
     for (int index = 0; index < DEPTH; index++) drive(1'b1, 1'b0, ADDR_W'(index));
 
     // Alternate reads with writes to the same and other words
-    $display("%s: reads followed by writes", NAME);
+    $display("%s: reads followed by writes", label);
     for (int index = 0; index < DEPTH; index++) begin
       drive(1'b1, 1'b0, ADDR_W'(index));
       drive(1'b1, 1'b1, ADDR_W'(index));
@@ -319,10 +327,10 @@ module tb_ram_1p_case #(
     end
 
     // Run random traffic in phases of changing density
-    $display("%s: %0d random cycles", NAME, CYCLES);
+    $display("%s: %0d random cycles", label, CYCLES);
     previous = '0;
     for (int cycle = 0; cycle < CYCLES; cycle += 200) begin
-      busy_percent = $urandom_range(100);
+      busy_percent  = $urandom_range(100);
       write_percent = $urandom_range(100);
       for (int step = 0; step < 200; step++) begin
         address = ($urandom_range(3) == 0) ? previous : ADDR_W'($urandom_range(DEPTH - 1));
@@ -332,21 +340,21 @@ module tb_ram_1p_case #(
     end
 
     // Read everything once more
-    $display("%s: final sweep", NAME);
+    $display("%s: final sweep", label);
     for (int index = 0; index < DEPTH; index++) drive(1'b1, 1'b0, ADDR_W'(index));
     drive(1'b0, 1'b0, '0);
     drive(1'b0, 1'b0, '0);
 
     if (write_after_read == 0 || back_to_back == 0) begin
-      $display("FAIL %s: a case was not reached (write after read %0d, back to back %0d)", NAME,
+      $display("%s: a case was not reached (write after read %0d, back to back %0d)", label,
                write_after_read, back_to_back);
       errors = errors + 1;
     end
     if (errors == 0) begin
       $display("PASS %s (%0d reads checked, %0d writes right after a read, %0d back-to-back)",
-               NAME, reads_checked, write_after_read, back_to_back);
+               label, reads_checked, write_after_read, back_to_back);
     end else begin
-      $display("FAIL %s (%0d mismatches)", NAME, errors);
+      $display("FAIL %s (%0d mismatches)", label, errors);
     end
     done = 1'b1;
   end
@@ -370,7 +378,7 @@ module tb_ram;
 
   // Sizes used by the design, then shapes that cover the other tilings
   tb_ram_1r1w_case #(
-      .NAME("ram_1r1w_2048x32"),
+      .NAME ("ram_1r1w_2048x32"),
       .WIDTH(32),
       .DEPTH(2048)
   ) u_packet_buffer (
@@ -381,7 +389,7 @@ module tb_ram;
   );
 
   tb_ram_1r1w_case #(
-      .NAME("ram_1r1w_256x32"),
+      .NAME ("ram_1r1w_256x32"),
       .WIDTH(32),
       .DEPTH(256)
   ) u_delay_buffer (
@@ -392,7 +400,7 @@ module tb_ram;
   );
 
   tb_ram_1r1w_case #(
-      .NAME("ram_1r1w_256x33"),
+      .NAME ("ram_1r1w_256x33"),
       .WIDTH(33),
       .DEPTH(256)
   ) u_mailbox_out (
@@ -403,7 +411,7 @@ module tb_ram;
   );
 
   tb_ram_1p_case #(
-      .NAME("ram_1p_512x64"),
+      .NAME ("ram_1p_512x64"),
       .WIDTH(64),
       .DEPTH(512)
   ) u_image_512 (
@@ -414,7 +422,7 @@ module tb_ram;
   );
 
   tb_ram_1p_case #(
-      .NAME("ram_1p_8x64"),
+      .NAME ("ram_1p_8x64"),
       .WIDTH(64),
       .DEPTH(8)
   ) u_image_8 (
@@ -425,7 +433,7 @@ module tb_ram;
   );
 
   tb_ram_1p_case #(
-      .NAME("ram_1p_4x64"),
+      .NAME ("ram_1p_4x64"),
       .WIDTH(64),
       .DEPTH(4)
   ) u_image_4 (
@@ -436,7 +444,7 @@ module tb_ram;
   );
 
   tb_ram_1r1w_case #(
-      .NAME("ram_1r1w_300x100"),
+      .NAME ("ram_1r1w_300x100"),
       .WIDTH(100),
       .DEPTH(300)
   ) u_wide_odd (
@@ -447,7 +455,7 @@ module tb_ram;
   );
 
   tb_ram_1r1w_case #(
-      .NAME("ram_1r1w_1000x12"),
+      .NAME ("ram_1r1w_1000x12"),
       .WIDTH(12),
       .DEPTH(1000)
   ) u_narrow_odd (
@@ -458,7 +466,7 @@ module tb_ram;
   );
 
   tb_ram_1p_case #(
-      .NAME("ram_1p_300x64"),
+      .NAME ("ram_1p_300x64"),
       .WIDTH(64),
       .DEPTH(300)
   ) u_image_300 (
@@ -469,7 +477,7 @@ module tb_ram;
   );
 
   tb_ram_1p_case #(
-      .NAME("ram_1p_100x100"),
+      .NAME ("ram_1p_100x100"),
       .WIDTH(100),
       .DEPTH(100)
   ) u_wide_1p (
@@ -491,6 +499,7 @@ module tb_ram;
     total = 0;
     for (int index = 0; index < CASES; index++) total += errors[index];
     $display("tb_ram: %0d mismatches in all", total);
+    if (total != 0) $error("tb_ram: %0d mismatches", total);
     $finish;
   end
 
