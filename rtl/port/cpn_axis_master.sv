@@ -58,7 +58,7 @@ module cpn_axis_master (
     end
   end
 
-  // Load data only where a word moves; data needs no reset
+  // Load data only where a word moves, without reset
   always_ff @(posedge clk) begin
     if (!out_valid || pop) begin
       if (skid_valid) begin
@@ -75,7 +75,7 @@ module cpn_axis_master (
     end
   end
 
-  // Abort withdraws the word on offer, as on the ground port
+  // Withdraw the word on offer during a port abort, as the ground port does
   assign m_axis_tvalid = out_valid && !tx_abort;
   assign m_axis_tdata  = out_data;
   assign m_axis_tlast  = out_last;

@@ -48,7 +48,7 @@ module cpn_apb_if #(
     else if (done) issued <= 1'b0;
   end
 
-  // Register the request; a partial write never reaches the register file
+  // Register the request, and keep a partial write from the register file
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_req <= '0;

@@ -178,9 +178,9 @@ module cpn_top_flight
       .irq_scrub_mismatch(irq_scrub_mismatch)
   );
 
-  // Check the port rules at the pins; the reset checks sample on the falling
+  // Check the port rules at the pins. The reset check samples on the falling
   // edge, because a simulator may clear a flop whose reset starts low only at
-  // the first rising edge
+  // the first rising edge.
   assert property (@(negedge clk) !rst_n_sync |-> !s_axis_tready && !m_axis_tvalid && !pready)
   else $error("cpn_top_flight: port live while the logic is in reset");
   assert property (@(posedge clk) disable iff (!rst_n_sync)
