@@ -43,3 +43,99 @@
       end
     end
   end
+
+  // Root registers: copies reported at every edge while one is watched, and an upset of
+  // one bit of one copy for a quarter cycle from the falling edge
+  localparam int ROOT_BITS = 384;
+  localparam int ROOT_TABLE_BITS = 5 * NODES + 1;
+  localparam int ROOT_GEOMETRY_BITS = 47;
+
+  import "DPI-C" function void cpn_repair_root_copies(
+    input int target,
+    input bit [ROOT_BITS-1:0] copy_a,
+    input bit [ROOT_BITS-1:0] copy_b,
+    input bit [ROOT_BITS-1:0] copy_c,
+    input bit disagree
+  );
+  import "DPI-C" function void cpn_repair_root_poll(
+    output int target,
+    output int copy,
+    output int bit_index
+  );
+
+  int                         root_target = 0;
+  int                         root_copy = -1;
+  int                         root_bit = 0;
+  logic [ROOT_TABLE_BITS-1:0] root_table_upset;
+  logic [ROOT_GEOMETRY_BITS-1:0] root_geometry_upset;
+
+  always @(posedge clk) begin
+    case (root_target)
+      1:
+      cpn_repair_root_copies(
+          root_target, ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_table.copy_a),
+          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_table.copy_b),
+          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_table.copy_c),
+          dut.u_core.u_scan_net.u_root.u_table.disagree === 1'b1);
+      2:
+      cpn_repair_root_copies(
+          root_target, ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_geometry.copy_a),
+          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_geometry.copy_b),
+          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_geometry.copy_c),
+          dut.u_core.u_scan_net.u_root.u_geometry.disagree === 1'b1);
+      default: ;
+    endcase
+    cpn_repair_root_poll(root_target, root_copy, root_bit);
+  end
+
+  always @(negedge clk) begin
+    if (root_target == 1 && root_copy >= 0) begin
+      case (root_copy)
+        0: begin
+          root_table_upset = dut.u_core.u_scan_net.u_root.u_table.copy_a ^
+              (ROOT_TABLE_BITS'(1) << (root_bit % ROOT_TABLE_BITS));
+          force dut.u_core.u_scan_net.u_root.u_table.copy_a = root_table_upset;
+        end
+        1: begin
+          root_table_upset = dut.u_core.u_scan_net.u_root.u_table.copy_b ^
+              (ROOT_TABLE_BITS'(1) << (root_bit % ROOT_TABLE_BITS));
+          force dut.u_core.u_scan_net.u_root.u_table.copy_b = root_table_upset;
+        end
+        default: begin
+          root_table_upset = dut.u_core.u_scan_net.u_root.u_table.copy_c ^
+              (ROOT_TABLE_BITS'(1) << (root_bit % ROOT_TABLE_BITS));
+          force dut.u_core.u_scan_net.u_root.u_table.copy_c = root_table_upset;
+        end
+      endcase
+      #(CLK_HALF_PS / 2);
+      case (root_copy)
+        0: release dut.u_core.u_scan_net.u_root.u_table.copy_a;
+        1: release dut.u_core.u_scan_net.u_root.u_table.copy_b;
+        default: release dut.u_core.u_scan_net.u_root.u_table.copy_c;
+      endcase
+    end else if (root_target == 2 && root_copy >= 0) begin
+      case (root_copy)
+        0: begin
+          root_geometry_upset = dut.u_core.u_scan_net.u_root.u_geometry.copy_a ^
+              (ROOT_GEOMETRY_BITS'(1) << (root_bit % ROOT_GEOMETRY_BITS));
+          force dut.u_core.u_scan_net.u_root.u_geometry.copy_a = root_geometry_upset;
+        end
+        1: begin
+          root_geometry_upset = dut.u_core.u_scan_net.u_root.u_geometry.copy_b ^
+              (ROOT_GEOMETRY_BITS'(1) << (root_bit % ROOT_GEOMETRY_BITS));
+          force dut.u_core.u_scan_net.u_root.u_geometry.copy_b = root_geometry_upset;
+        end
+        default: begin
+          root_geometry_upset = dut.u_core.u_scan_net.u_root.u_geometry.copy_c ^
+              (ROOT_GEOMETRY_BITS'(1) << (root_bit % ROOT_GEOMETRY_BITS));
+          force dut.u_core.u_scan_net.u_root.u_geometry.copy_c = root_geometry_upset;
+        end
+      endcase
+      #(CLK_HALF_PS / 2);
+      case (root_copy)
+        0: release dut.u_core.u_scan_net.u_root.u_geometry.copy_a;
+        1: release dut.u_core.u_scan_net.u_root.u_geometry.copy_b;
+        default: release dut.u_core.u_scan_net.u_root.u_geometry.copy_c;
+      endcase
+    end
+  end

@@ -66,7 +66,6 @@ void RepairHooks::dpi_root_poll(int* target, int* copy, int* bit) {
   *copy = -1;
   *bit = 0;
   if (root_stage_ == 1 && root_fresh_) {
-    for (int j = 0; j < 3; ++j) root_before_[j] = root_last_[j];
     *copy = root_copy_;
     *bit = root_bit_;
     root_stage_ = 2;
@@ -74,30 +73,29 @@ void RepairHooks::dpi_root_poll(int* target, int* copy, int* bit) {
   root_fresh_ = false;
 }
 
+// A CONFIG may write the register at the edge before the upset, so the copies are
+// judged against each other rather than against their earlier value
 void RepairHooks::check_root_upset() {
   ++root_checked_;
   char text[200];
   const char* name = root_target_ == kRootTable ? "root table" : "root geometry";
+  const int other = (root_copy_ + 1) % 3;
+  const int third = (root_copy_ + 2) % 3;
   bool ok = true;
 
-  // Only the upset copy moved, and disagree rose
-  for (int j = 0; j < 3 && ok; ++j) {
-    if (j == root_copy_) {
-      int changed = 0;
-      for (int w = 0; w < kRootWords; ++w)
-        changed += __builtin_popcount(root_during_[j][w] ^ root_before_[j][w]);
-      if (changed != 1) {
-        snprintf(text, sizeof text, "%s copy %c: %d bits changed by the upset, expected 1", name,
-                 'a' + j, changed);
-        ok = false;
-      }
-    } else if (root_during_[j] != root_before_[j]) {
-      snprintf(text, sizeof text, "%s copy %c changed during an upset of copy %c", name, 'a' + j,
-               'a' + root_copy_);
-      ok = false;
-    }
-  }
-  if (ok && !root_during_disagree_) {
+  // The two other copies agree, the upset copy differs from them in one bit
+  int changed = 0;
+  for (int w = 0; w < kRootWords; ++w)
+    changed += __builtin_popcount(root_during_[root_copy_][w] ^ root_during_[other][w]);
+  if (root_during_[other] != root_during_[third]) {
+    snprintf(text, sizeof text, "%s: copies %c and %c differ during an upset of copy %c", name,
+             'a' + other, 'a' + third, 'a' + root_copy_);
+    ok = false;
+  } else if (changed != 1) {
+    snprintf(text, sizeof text, "%s copy %c: %d bits differ from the other copies, expected 1",
+             name, 'a' + root_copy_, changed);
+    ok = false;
+  } else if (!root_during_disagree_) {
     snprintf(text, sizeof text, "%s: disagree low while copy %c was upset", name, 'a' + root_copy_);
     ok = false;
   }

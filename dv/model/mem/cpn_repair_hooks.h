@@ -28,8 +28,8 @@ class RepairHooks {
 
   // Root registers: 1 the per-node table, 2 the pattern geometry, 0 none. An upset
   // inverts one bit of one copy for part of the next cycle. The check that follows wants
-  // only that copy changed with disagree high, and all three copies equal with disagree
-  // low one edge later.
+  // the other two copies equal, the upset copy one bit away from them with disagree high,
+  // and all three copies equal with disagree low one edge later.
   enum RootTarget { kRootNone = 0, kRootTable = 1, kRootGeometry = 2 };
   void watch_root(int target);
   bool start_root_upset(int copy, int bit);
@@ -57,7 +57,6 @@ class RepairHooks {
   bool root_fresh_ = false;
   RootCopy root_last_[3] = {};
   bool root_last_disagree_ = false;
-  RootCopy root_before_[3] = {};
   RootCopy root_during_[3] = {};
   bool root_during_disagree_ = false;
   uint64_t root_checked_ = 0;
