@@ -2,12 +2,13 @@
 #
 # Run as: gatesyn tools/synth.tcl top=T files="a.f b.sv" sdc=S out=DIR libs="L.." \
 #           [blackbox="M.."] [params="NAME=VALUE.."] [threads=N] [effort=E] [goal=G]
+#           [aim=A]
 # Writes into DIR: netlist.v, removed.txt, results.txt, estimate.txt,
 # paths.txt, cells.txt and timing.txt. Exits 1 on negative setup slack
 # by the estimate of the layout.
 
 # Parse the words of the command line
-array set opt {blackbox {} params {} threads 4 effort medium goal balanced}
+array set opt {blackbox {} params {} threads 4 effort medium goal balanced aim 0.85}
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -24,7 +25,7 @@ foreach required {top files sdc out libs} {
 }
 file mkdir $opt(out)
 
-# Expand file lists into source files
+# Expand file lists into source files, following nested -f lists
 proc source_files {words} {
   set files {}
   foreach word $words {
@@ -32,7 +33,9 @@ proc source_files {words} {
       set channel [open $word r]
       foreach line [split [read $channel] \n] {
         set line [string trim [regsub {//.*$|#.*$} $line {}]]
-        if {$line ne {}} {
+        if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+          lappend files {*}[source_files [list $nested]]
+        } elseif {$line ne {}} {
           lappend files $line
         }
       }
@@ -62,6 +65,11 @@ read_rtl {*}$rtl_options {*}[source_files $opt(files)]
 set_design_rules -same_polarity
 
 read_sdc $opt(sdc)
+
+# Build for a share of the period only. With the whole period, synthesis
+# trades every spare picosecond for area by the estimate, and the wide nets
+# that layout buffers later leave paths short of the clock with ideal clocks.
+set_layout_estimate -figures [list aim $opt(aim)]
 synthesize -effort $opt(effort) -goal $opt(goal) -removed $opt(out)/removed.txt
 
 # Write the netlist and reports
@@ -76,10 +84,12 @@ report_cell_usage > $opt(out)/cells.txt
 # of the results has no repair of wide nets and is kept for reference.
 set estimate_slack 1e30
 set period_reached {}
+set aim_unused 0
 set channel [open $opt(out)/estimate.txt r]
 foreach line [split [read $channel] \n] {
   if {$period_reached eq {} && [regexp {^Module \S+: period ([0-9.]+)} $line -> period]} {
     set period_reached $period
+    regexp {the aim leaves ([0-9.]+) unused} $line -> aim_unused
   }
   if {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)} $line -> from to slack]} {
     if {$slack < $estimate_slack} {
@@ -89,12 +99,17 @@ foreach line [split [read $channel] \n] {
   }
 }
 close $channel
+
+# The estimate times paths against the share aimed at, so add back the rest
+# to give the slack at the period of the constraints
+set estimate_slack [expr {$estimate_slack + $aim_unused}]
 set ideal_slack [worst_slack -max]
 set total [total_negative_slack -max]
 set summary [open $opt(out)/timing.txt w]
 puts $summary "top $opt(top)"
 puts $summary "cells [llength [get_cells *]]"
 puts $summary "period_estimate $period_reached"
+puts $summary "aim $opt(aim)"
 puts $summary "setup_slack_estimate $estimate_slack"
 if {[info exists worst_path]} {
   puts $summary "worst_path_estimate $worst_path"
