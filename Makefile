@@ -21,11 +21,14 @@ include tools/tools.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(GROUND_TOP) -f $(GROUND_F)
 
-# Synthesis at the ASAP7 slow corner (SS, RVT). Every RAM wrapper holds more
-# than 4,096 bits and becomes a macro in layout, so it is a black box here.
-# FLOW_HOME is the OpenROAD-flow-scripts folder that holds the ASAP7 platform.
+# Synthesis of both tops at the ASAP7 slow corner (SS, RVT). Every RAM
+# wrapper holds more than 4,096 bits and becomes a macro in layout, so it is a
+# black box here. FLOW_HOME is the OpenROAD-flow-scripts folder that holds the
+# ASAP7 platform.
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_DIR := $(BUILD)/synth
+SYNTH_FLIGHT_F := rtl/flight.f
+SYNTH_FLIGHT_TOP := cpn_top_flight
 SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
@@ -55,15 +58,28 @@ elab: | $(LOGS)
 	@echo "Elaboration check of the ground build"
 	$(call elab_check,$(GROUND_TOP),$(GROUND_F)) 2>&1 | tee $(LOGS)/elab.log
 
-# Synthesize the ground top, then refuse latches and merged voted copies
-synth: | $(LOGS)
-	@echo "Synthesis of $(GROUND_TOP) at the slow corner"
-	@mkdir -p $(SYNTH_DIR)
-	$(call synth_script,$(GROUND_TOP),$(GROUND_F),syn/$(GROUND_TOP).sdc,$(SYNTH_DIR),$(SYNTH_LIBS),$(SYNTH_BLACKBOXES)) \
-	  2>&1 | tee $(LOGS)/synth.log
-	python3 syn/check_netlist.py --netlist $(SYNTH_DIR)/netlist.v --liberty $(SYNTH_LIBS) \
-	  --removed $(SYNTH_DIR)/removed.txt --report $(SYNTH_DIR)/voted.txt 2>&1 | tee $(LOGS)/synth-check.log
-	@cat $(SYNTH_DIR)/timing.txt
+# Synthesize each top, then refuse latches and merged voted copies: top,
+# file list, name
+define synth_top
+	@echo "Synthesis of $(1) at the slow corner"
+	@mkdir -p $(SYNTH_DIR)/$(3)
+	$(call synth_script,$(1),$(2),syn/$(1).sdc,$(SYNTH_DIR)/$(3),$(SYNTH_LIBS),$(SYNTH_BLACKBOXES)) \
+	  2>&1 | tee $(LOGS)/synth-$(3).log
+	python3 syn/check_netlist.py --netlist $(SYNTH_DIR)/$(3)/netlist.v --liberty $(SYNTH_LIBS) \
+	  --removed $(SYNTH_DIR)/$(3)/removed.txt --report $(SYNTH_DIR)/$(3)/voted.txt \
+	  2>&1 | tee $(LOGS)/synth-$(3)-check.log
+	@cat $(SYNTH_DIR)/$(3)/timing.txt
+endef
+
+.PHONY: synth-ground synth-flight
+
+synth: synth-ground synth-flight
+
+synth-ground: | $(LOGS)
+	$(call synth_top,$(GROUND_TOP),$(GROUND_F),ground)
+
+synth-flight: | $(LOGS)
+	$(call synth_top,$(SYNTH_FLIGHT_TOP),$(SYNTH_FLIGHT_F),flight)
 
 # Run every unit and top-level test
 test: | $(LOGS)

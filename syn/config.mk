@@ -6,7 +6,7 @@ export PLATFORM = asap7
 # Sources, and the netlist of make synth that layout starts from
 export VERILOG_FILES = $(addprefix $(dir $(DESIGN_CONFIG))../, \
   $(shell grep -v '^\s*\(//\|#\|$$\)' $(dir $(DESIGN_CONFIG))../rtl/ground.f))
-export SYNTH_NETLIST_FILES = $(dir $(DESIGN_CONFIG))../build/synth/netlist.v
+export SYNTH_NETLIST_FILES = $(dir $(DESIGN_CONFIG))../build/synth/ground/netlist.v
 export SDC_FILE = $(dir $(DESIGN_CONFIG))cpn_top_ground.sdc
 
 # RAM macros: 1R1W arrays tile fakeregfile_128x64 (two 32-bit words a row,

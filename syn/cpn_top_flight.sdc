@@ -1,0 +1,19 @@
+# Flight top constraints (times in picoseconds, as the ASAP7 libraries)
+
+# Clock: fabric at 320 MHz, which also runs the AXI4-Stream and APB4 ports
+create_clock -name clk -period 3125 [get_ports clk]
+set_clock_uncertainty 60 [get_clocks clk]
+
+# The reset asserts asynchronously and is released through a synchronizer
+set_false_path -from [get_ports rst_n]
+
+# Fabric ports
+set fabric_inputs [get_ports {s_axis_tdata* s_axis_tkeep* s_axis_tlast s_axis_tvalid m_axis_tready psel penable pwrite paddr* pwdata* pstrb* pprot* otp_req_ready otp_rsp_* scan_out* func_req* raw_rdata* ecc_event*}]
+set fabric_outputs [get_ports {s_axis_tready m_axis_tdata* m_axis_tkeep* m_axis_tlast m_axis_tvalid pready prdata* pslverr otp_req_valid otp_req_addr* scan_in* scan_shift* scan_capture* scan_ce* func_rdata* bist_active* raw_req* repair_word* repair_ready irq_*}]
+set_input_delay -clock clk -max 1000 $fabric_inputs
+set_input_delay -clock clk -min 50 $fabric_inputs
+set_output_delay -clock clk -max 1000 $fabric_outputs
+set_output_delay -clock clk -min 50 $fabric_outputs
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs]
