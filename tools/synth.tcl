@@ -8,7 +8,7 @@
 # by the estimate of the layout.
 
 # Parse the words of the command line
-array set opt {blackbox {} params {} threads 4 effort medium goal balanced aim 0.85}
+array set opt {blackbox {} params {} threads 4 effort medium goal balanced aim 0.8}
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
