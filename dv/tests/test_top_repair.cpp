@@ -209,7 +209,7 @@ class PassWatch {
     bool started = h_.wait_until([this, index] { return starts_.size() > index; }, max_cycles,
                                  "a scrub pass to start");
     if (!started) return false;
-    const uint64_t end = start(index) + bound() + 16;
+    const uint64_t end = start(index) + bound() + 64;
     if (settle && h_.cycle() < end) h_.cycles(end - h_.cycle());
     return true;
   }
@@ -650,10 +650,13 @@ CPN_TEST(repair_scrub_reset) {
   h.reg_write(kScrubInterval, 0);
 }
 
+namespace {
+
 // A stuck column under live reads and writes: ECC events reach the threshold, the
 // spare is added for writes, the first pass ages it and the second switches reads. No
-// read ever returns the spare's stale contents.
-CPN_TEST(repair_soft_stuck_column) {
+// read ever returns the spare's stale contents. With in_pass, the threshold is written
+// at a random point of a pass, so the ADD_COLUMN meets the pass's COMMIT.
+void stuck_column_case(Harness& h, bool in_pass) {
   MemBench bench(h);
   h.set_watchdog(900000);
   PassWatch passes(bench);
@@ -664,8 +667,8 @@ CPN_TEST(repair_soft_stuck_column) {
   const RepairGeom g = bench.geom(macro);
   const int scrub_every = 2;
   const uint32_t interval = g.depth * scrub_every + 500 + static_cast<uint32_t>(h.random(2000));
-  const int threshold = 2 + static_cast<int>(h.random(5));
-  h.reg_write(kSoftThreshold, static_cast<uint32_t>(threshold));
+  const int threshold = in_pass ? 1 : 2 + static_cast<int>(h.random(5));
+  if (!in_pass) h.reg_write(kSoftThreshold, static_cast<uint32_t>(threshold));
   h.reg_write(kScrubInterval, interval);
 
   const uint32_t io = static_cast<uint32_t>(h.random(g.width));
@@ -681,6 +684,13 @@ CPN_TEST(repair_soft_stuck_column) {
   // fill the macro before the column fails, so every read has a known value
   h.wait_until([&] { return control->sweeps >= 1; }, 4 * interval, "the first sweep of the memory scrub");
   bench.add_stuck_column(macro, io, colsel, value);
+  if (in_pass) {
+    passes.wait_pass(passes.passes(), interval + 2000, false);
+    const uint64_t offset = h.random(passes.bound());
+    h.cycles(offset);
+    h.reg_write(kSoftThreshold, static_cast<uint32_t>(threshold));
+    h.info("threshold written %llu cycles into a pass", static_cast<unsigned long long>(offset));
+  }
 
   // the lowest free spare is given for writes only
   const int spare = free_spare(g, bench.state(macro).word);
@@ -738,8 +748,36 @@ CPN_TEST(repair_soft_stuck_column) {
           "SOFT_COUNTS %08x: one spare added and no \"no spare\"", counts);
   h.check(!h.irq_unrepairable(), "no unrepairable interrupt");
   check_event_counts(bench, "after soft repair");
+
+  // A column of the spare fails as well. Its events name the spare's own physical
+  // column, whose IO index W + j the wrapper answers with "no spare".
+  const uint32_t spare_colsel = static_cast<uint32_t>(h.random(g.col_mux));
+  const uint32_t spare_column = phys_col(g.width + static_cast<uint32_t>(spare), spare_colsel, g.col_mux, g.mirror);
+  h.info("spare %d fails at column select %u (physical column %u)", spare, spare_colsel, spare_column);
+  bench.add_stuck_spare(macro, static_cast<uint32_t>(spare), io, spare_colsel, h.chance(0.5));
+  bench.start_traffic(false);
+  const bool refused = h.wait_until([&h] { return h.irq_unrepairable(); }, 3 * interval,
+                                    "\"no spare\" for the spare's column");
+  drained = bench.stop_traffic();
+  h.check(refused, "a failing spare column raises irq_unrepairable");
+  h.check(drained && bench.data_errors() == 0, "no read returned anything but the written data");
+  const uint32_t soft = h.reg_read(kSoftStatus);
+  h.check((soft & 1) && ((soft >> 4) & 0x1FF) == static_cast<uint32_t>(macro) &&
+              ((soft >> 16) & 0xFFF) == spare_column,
+          "SOFT_STATUS %08x, expected \"no spare\" for macro %d column %u", soft, macro, spare_column);
+  const uint32_t after = h.reg_read(kSoftCounts);
+  h.check((after & 0xFF) == 1 && ((after >> 16) & 0xFF) >= 1,
+          "SOFT_COUNTS %08x: still one spare added, and a \"no spare\"", after);
+  bench.check_repair_words("after \"no spare\" for a spare column");
   h.reg_write(kScrubInterval, 0);
 }
+
+}  // namespace
+
+CPN_TEST(repair_soft_stuck_column) { stuck_column_case(h, false); }
+
+// The same with the ADD_COLUMN placed inside a scrub pass
+CPN_TEST(repair_soft_add_in_pass) { stuck_column_case(h, true); }
 
 // Threshold zero turns soft repair off; the events are still counted
 CPN_TEST(repair_soft_threshold_zero) {
@@ -826,10 +864,15 @@ CPN_TEST(repair_soft_bad_spare) {
   bench.set_generator(macro, memory_traffic(bench, macro, scrub_every, control));
   bench.start_traffic(false);
   h.wait_until([&] { return control->sweeps >= 1; }, 4 * interval, "the first sweep of the memory scrub");
+  // Each IO fails at its own column select, so no word has two wrong bits for the
+  // system's SECDED while a spare is pending
+  std::vector<uint32_t> colsels;
+  for (uint32_t c = 0; c < g.col_mux; ++c) colsels.push_back(c);
+  std::shuffle(colsels.begin(), colsels.end(), h.rng());
   uint32_t last_column = 0;
   for (int k = 1; k <= 3; ++k) {
     const uint32_t io = ios[k];
-    const uint32_t colsel = static_cast<uint32_t>(h.random(g.col_mux));
+    const uint32_t colsel = colsels[k - 1];
     last_column = phys_col(io, colsel, g.col_mux, g.mirror);
     const int expected = free_spare(g, bench.state(macro).word);
     h.info("IO %u fails at column select %u, expecting %s", io, colsel,
@@ -890,16 +933,16 @@ CPN_TEST(repair_soft_reset) {
   bench.add_stuck_column(macro, io, static_cast<uint32_t>(h.random(g.col_mux)), h.chance(0.5));
   int before = 0;
   int after = 0;
-  for (int round = 0; round < 12; ++round) {
+  for (int round = 0; round < 16; ++round) {
     const uint64_t sent = bench.ecc_events_sent(macro);
     h.reg_write(kSoftThreshold, threshold);
     control->paused = false;
     bool reached = h.wait_until([&] { return bench.ecc_events_sent(macro) >= sent + threshold; },
                                 20000, "the threshold's events");
     if (!reached) break;
-    const uint64_t offset = static_cast<uint64_t>(round * 3);
+    const uint64_t offset = static_cast<uint64_t>(round);
     control->paused = true;
-    h.cycles(2 + offset);
+    h.cycles(1 + offset);
     if (spare_of(g, h.repair_word(macro), io) >= 0) {
       ++after;
     } else {

@@ -277,6 +277,13 @@ void MemBench::add_stuck_column(int macro, uint32_t io, uint32_t colsel, bool va
   traffic_.at(macro).stuck.push_back({io, colsel, value});
 }
 
+void MemBench::add_stuck_spare(int macro, uint32_t spare, uint32_t io, uint32_t colsel, bool value) {
+  const RepairGeom g = geom(macro);
+  const uint32_t column = phys_col(g.width + spare, colsel, g.col_mux, g.mirror);
+  for (uint32_t row = 0; row < g.raw_rows(); ++row) array(macro).add_stuck(row, column, value);
+  traffic_.at(macro).stuck.push_back({io, colsel, value});
+}
+
 void MemBench::start_traffic(bool check_raw) {
   checking_raw_ = check_raw;
   generating_ = true;

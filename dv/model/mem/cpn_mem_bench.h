@@ -89,6 +89,8 @@ class MemBench {
   // is taken as corrected and reported on ecc_event in the next cycle. Any other wrong
   // read is a data error.
   void add_stuck_column(int macro, uint32_t io, uint32_t colsel, bool value);
+  // Same for the physical column of spare column spare at colsel, read in place of io
+  void add_stuck_spare(int macro, uint32_t spare, uint32_t io, uint32_t colsel, bool value);
   uint64_t corrected_reads(int macro) const { return traffic_.at(macro).corrected; }
   uint64_t last_corrected_cycle(int macro) const { return traffic_.at(macro).last_corrected; }
   // Storm mode: every read of the macro that returns the right data also reports an
