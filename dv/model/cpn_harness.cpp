@@ -35,6 +35,7 @@ std::map<std::string, TestFn>& registry() {
 constexpr size_t COROUTINE_STACK = 64u << 20;
 constexpr uint32_t CTRL_ADDRESS = 0x04;
 constexpr uint32_t PORT_CTRL_ADDRESS = 0x10;
+constexpr uint32_t MBX_OUT_DATA_ADDRESS = 0xB0;
 constexpr int RESET_QUIET_CYCLES = 2;
 
 }  // namespace
@@ -97,6 +98,12 @@ void Harness::dpi_start(const std::string& test, uint32_t seed) {
   seed_ = seed;
   rng_.seed(seed * 0x9E3779B97F4A7C15ull + 1);
   repair_words_.assign(cfg_.num_macros, 0);
+  resp_rs_ = cfg_.flight();
+  if (cfg_.flight()) {
+    // Gaps on both streams by default in the flight build
+    in_valid_probability_ = 0.85;
+    out_ready_probability_ = 0.85;
+  }
   tap_ = std::make_unique<TapDriver>();
   scan_ = std::make_unique<ScanBench>(cfg_.num_nodes, cfg_.bus_width, cfg_.channels,
                                       cfg_.log_depth,
@@ -104,6 +111,7 @@ void Harness::dpi_start(const std::string& test, uint32_t seed) {
   link_ = std::make_unique<LinkModel>(
       [this](const Packet& packet) { return apply(packet); },
       [this](const std::string& message) { fail("%s", message.c_str()); });
+  link_->set_flight(cfg_.flight());
   coroutine_ = std::make_unique<Coroutine>();
   coroutine_->stack.resize(COROUTINE_STACK);
   getcontext(&coroutine_->test_context);
@@ -111,10 +119,10 @@ void Harness::dpi_start(const std::string& test, uint32_t seed) {
   coroutine_->test_context.uc_stack.ss_size = coroutine_->stack.size();
   coroutine_->test_context.uc_link = &coroutine_->main_context;
   makecontext(&coroutine_->test_context, coroutine_entry, 0);
-  printf("Test %s, seed %u, configuration %d: %d nodes, B = %d, %d channels, log depth %d, %d "
-         "macros\n",
-         test.c_str(), seed, cfg_.cfg_sel, cfg_.num_nodes, cfg_.bus_width, cfg_.channels,
-         cfg_.log_depth, cfg_.num_macros);
+  printf("Test %s, seed %u, configuration %d (%s): %d nodes, B = %d, %d channels, log depth %d, "
+         "%d macros\n",
+         test.c_str(), seed, cfg_.cfg_sel, cfg_.flight() ? "flight" : "ground", cfg_.num_nodes,
+         cfg_.bus_width, cfg_.channels, cfg_.log_depth, cfg_.num_macros);
   fflush(stdout);
 }
 
@@ -127,7 +135,7 @@ void Harness::run_test_body() {
     cycles(8);
     rst_n_ = true;
     cycles(RESET_QUIET_CYCLES + 1);
-    tap_->reset_to_idle();
+    if (!cfg_.flight()) tap_->reset_to_idle();
     TestFn function = find_test(test_name_);
     function(*this);
 
@@ -215,8 +223,18 @@ void Harness::end_run() {
   if (parser_.bad_headers())
     fail("%d egress words failed the header check", parser_.bad_headers());
   if (egress_valid_drops_)
-    fail("tp_out_valid fell or tp_out_data changed %lu times before its word was taken",
+    fail("%s %lu times before its word was taken",
+         cfg_.flight() ? "m_axis_tvalid fell or m_axis_tdata or m_axis_tlast changed"
+                       : "tp_out_valid fell or tp_out_data changed",
          static_cast<unsigned long>(egress_valid_drops_));
+  if (tlast_errors_)
+    fail("m_axis_tlast differed from the end of the response in %lu words",
+         static_cast<unsigned long>(tlast_errors_));
+  if (tkeep_errors_)
+    fail("m_axis_tkeep was not all ones in %lu words", static_cast<unsigned long>(tkeep_errors_));
+  if (cfg_.flight())
+    info("APB: %lu transfers, at most %d wait states", static_cast<unsigned long>(apb_transfers_),
+         apb_max_waits_);
   printf("%s %s%s%s\n", failures_ ? "FAIL" : "PASS", test_name_.c_str(), tag_.empty() ? "" : ".",
          tag_.c_str());
   fflush(stdout);
@@ -261,8 +279,10 @@ void Harness::on_reset_asserted() {
   net_owner_mailbox_ = false;
   port_abort_ = false;
   sender_.restart(0);
-  resp_rs_ = false;
+  resp_rs_ = cfg_.flight();
   resp_t_ = 16;
+  resp_rs_before_ = resp_rs_;
+  resp_t_before_ = resp_t_;
   reset_quiet_ = RESET_QUIET_CYCLES;
   out_valid_prev_ = false;
 }
@@ -271,8 +291,21 @@ void Harness::on_reset_asserted() {
 // Ingress
 // ---------------------------------------------------------------------------
 
-std::vector<uint32_t> Harness::build_words(const TxPacket& packet, TxRecord& record) {
-  if (!packet.raw_words.empty()) return packet.raw_words;
+std::vector<uint32_t> Harness::build_words(const TxPacket& given, TxRecord& record) {
+  if (!given.raw_words.empty()) return given.raw_words;
+
+  // Flight packets carry RS unless the test asks for it clear
+  TxPacket packet = given;
+  if (cfg_.flight()) {
+    if (packet.rs_clear) {
+      packet.rs = false;
+    } else if (!packet.rs) {
+      packet.rs = true;
+      packet.t = flight_t_ > 0 ? flight_t_ : 1 + static_cast<int>(random(16));
+    }
+    record.packet.rs = packet.rs;
+    record.packet.t = packet.t;
+  }
 
   Header header;
   header.type = packet.type;
@@ -335,16 +368,26 @@ int Harness::send(const TxPacket& packet) {
   record.packet.payload.clear();
   record.words = build_words(packet, record);
   record.header_good = record.words.size() >= 2 && header_ok(record.words.data());
-  for (size_t i = 0; i < record.words.size(); ++i)
-    in_queue_.push_back({record.words[i], record.id, i + 1 == record.words.size()});
+
+  // Words after the packet move TLAST later (flight)
+  for (int i = 0; i < packet.extra_words; ++i)
+    record.words.push_back(static_cast<uint32_t>(random(1ull << 32)));
+  for (size_t i = 0; i < record.words.size(); ++i) {
+    PortWord word{record.words[i], record.id, !packet.no_tlast && i + 1 == record.words.size()};
+    if (std::find(packet.keep_partial_words.begin(), packet.keep_partial_words.end(),
+                  static_cast<int>(i)) != packet.keep_partial_words.end())
+      word.keep = static_cast<uint32_t>(random(15));
+    in_queue_.push_back(word);
+  }
   records_.push_back(std::move(record));
   records_.back().words.clear();
   records_.back().words.shrink_to_fit();
   return records_.back().id;
 }
 
-void Harness::send_words(const std::vector<uint32_t>& words) {
-  for (size_t i = 0; i < words.size(); ++i) in_queue_.push_back({words[i], -1, false});
+void Harness::send_words(const std::vector<uint32_t>& words, bool last_marks_end) {
+  for (size_t i = 0; i < words.size(); ++i)
+    in_queue_.push_back({words[i], -1, last_marks_end && i + 1 == words.size()});
 }
 
 bool Harness::ingress_idle() const { return in_queue_.empty() && !in_valid_; }
@@ -372,7 +415,9 @@ void Harness::on_response(const RxPacket& packet) {
   check(header.seq == response_seq_, "response %s carries response sequence number %u, expected %u",
         packet.describe().c_str(), header.seq, response_seq_);
   response_seq_ = (header.seq + 1) & 0xFFFF;
-  check(header.rs == resp_rs_ && (!header.rs || header.t == resp_t_),
+  auto coded_as = [&header](bool rs, int t) { return header.rs == rs && (!rs || header.t == t); };
+  bool before_write = response_first_cycle_ <= ctrl_write_end_;
+  check(coded_as(resp_rs_, resp_t_) || (before_write && coded_as(resp_rs_before_, resp_t_before_)),
         "response %s: RS %d t %d, register CTRL sets RS %d t %d", packet.describe().c_str(),
         header.rs, header.t, resp_rs_, resp_t_);
   check(header.length <= static_cast<uint32_t>(MAX_PAYLOAD_WORDS), "response too long");
@@ -533,12 +578,29 @@ uint32_t Harness::tap_idcode() {
 
 RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
   // Follow PORT_CTRL.ABORT ahead of the write, because its effects can show before the
-  // result comes back through the TAP
+  // result comes back
   if (write && (address & 0xFFC) == PORT_CTRL_ADDRESS) {
     bool abort = data & 1;
     if (abort && !port_abort_) link_->abort_packet();
     if (!abort && port_abort_) link_->abort_cleared();
     port_abort_ = abort;
+  }
+
+  RegResult result;
+  if (cfg_.flight()) {
+    // APB4 with full strobes for writes and any PPROT
+    ApbTransfer transfer;
+    transfer.address = address & 0xFFF;
+    transfer.write = write;
+    transfer.data = write ? data : static_cast<uint32_t>(random(1ull << 32));
+    transfer.strobe = write ? 0xF : 0x0;
+    transfer.prot = static_cast<uint32_t>(random(8));
+    ApbResult apb = apb_access(transfer);
+    result.done = apb.done;
+    result.error = apb.error;
+    result.data = write ? 0 : apb.data;
+    note_register_write(address, write ? data : 0, !write || apb.error || !apb.done);
+    return result;
   }
 
   if (tap_ir_ != TAP_IR_REG_ACCESS) {
@@ -553,7 +615,6 @@ RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
   tap_->take_samples();
 
   // Poll for the result
-  RegResult result;
   for (int attempt = 0; attempt < 50; ++attempt) {
     tap_->shift_dr(TapDriver::to_bits(0, TAP_REG_ACCESS_BITS));
     tap_->run_idle(2);
@@ -571,15 +632,72 @@ RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
         address);
   check(result.zero_bits == 0, "REG_ACCESS result bits 45:35 not zero");
   check(!write || result.data == 0 || !result.done, "REG_ACCESS write result carries data");
-  if (write && !result.error && (address & 0xFFC) == CTRL_ADDRESS) {
-    resp_rs_ = data & 1;
-    resp_t_ = (data >> 4) & 0x1F;
-    bool owner = (data >> 13) & 1;
-    if (owner != net_owner_mailbox_) scan_->abort_pattern();
-    net_owner_mailbox_ = owner;
-  }
-
+  note_register_write(address, data, !write || result.error);
   return result;
+}
+
+// Follow CTRL in the models once a write to it was answered without an error
+void Harness::note_register_write(uint32_t address, uint32_t data, bool ignored) {
+  if (ignored || (address & 0xFFC) != CTRL_ADDRESS) return;
+  resp_rs_before_ = resp_rs_;
+  resp_t_before_ = resp_t_;
+  ctrl_write_end_ = cycle_;
+  resp_rs_ = cfg_.flight() || (data & 1);
+  resp_t_ = (data >> 4) & 0x1F;
+  bool owner = (data >> 13) & 1;
+  if (owner != net_owner_mailbox_) scan_->abort_pattern();
+  net_owner_mailbox_ = owner;
+}
+
+ApbResult Harness::apb_access(const ApbTransfer& transfer, uint64_t max_cycles) {
+  wait_until([this] { return !apb_busy(); }, max_cycles, "the APB master to be free");
+  apb_start(transfer);
+  wait_until([this] { return !apb_busy(); }, max_cycles, "the end of an APB transfer");
+  if (!apb_last_.done)
+    fail("APB %s of 0x%03x never ended", transfer.write ? "write" : "read", transfer.address);
+  return apb_last_;
+}
+
+void Harness::apb_start(const ApbTransfer& transfer) {
+  if (apb_busy()) fail("APB transfer started while another is in progress");
+  apb_transfer_ = transfer;
+  apb_pending_ = true;
+  apb_last_ = ApbResult();
+}
+
+// The edge that ends the cycle in which the master drove apb_phase_
+void Harness::apb_edge() {
+  if (apb_phase_ == 2) {
+    if (pready_) {
+      apb_last_.done = true;
+      apb_last_.data = prdata_;
+      apb_last_.error = pslverr_;
+      apb_last_.wait_states = apb_waits_;
+      apb_last_.end_cycle = cycle_;
+      ++apb_transfers_;
+      apb_max_waits_ = std::max(apb_max_waits_, apb_waits_);
+      // One wait state, two for a read of MBX_OUT_DATA that finds a word. An access held
+      // through rst_n, or set up in the first cycle after it, ends at the fifth edge.
+      const char* kind = apb_transfer_.write ? "write" : "read";
+      if (apb_spanned_reset_ || apb_start_cycle_ == release_cycle_) {
+        check(cycle_ == release_cycle_ + 5,
+              "APB %s of 0x%03x across rst_n ended %ld edges after the release, expected 5", kind,
+              apb_transfer_.address, static_cast<long>(cycle_ - release_cycle_));
+      } else if (apb_start_cycle_ > release_cycle_ + RESET_QUIET_CYCLES) {
+        bool mailbox_word = !apb_transfer_.write &&
+                            (apb_transfer_.address & 0xFFC) == MBX_OUT_DATA_ADDRESS && !pslverr_;
+        int expected = mailbox_word ? 2 : 1;
+        check(apb_waits_ == expected, "APB %s of 0x%03x took %d wait states, expected %d", kind,
+              apb_transfer_.address, apb_waits_, expected);
+      }
+      apb_phase_ = 0;
+    } else {
+      ++apb_waits_;
+      if (!rst_n_driven_) apb_spanned_reset_ = true;
+    }
+  } else if (apb_phase_ == 1) {
+    apb_phase_ = 2;
+  }
 }
 
 uint32_t Harness::reg_read(uint32_t address) {
@@ -646,6 +764,10 @@ void Sender::tick() {
       packet.seq_error = 0;
       packet.length_field.reset();
       packet.reserved0.reset();
+      packet.rs_clear = false;
+      packet.extra_words = 0;
+      packet.no_tlast = false;
+      packet.keep_partial_words.clear();
     }
     int id = harness_.send(packet);
     owned_.insert(id);
@@ -738,6 +860,7 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
   if (quiet && cycle_ > 0) {
     check(!tp_in_ready, "tp_in_ready high during reset or within two cycles of its release");
     check(!tp_out_valid, "tp_out_valid high during reset or within two cycles of its release");
+    if (cfg_.flight()) check(!pready_, "pready high during reset or within two cycles of its release");
     check(!repair_ready && !irq_unrepairable && !irq_uncorrectable && !irq_scrub_mismatch,
           "repair_ready or an interrupt high during reset or within two cycles of its release");
   }
@@ -753,22 +876,44 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
       if (record.first_cycle == 0) record.first_cycle = cycle_;
       if (word.last) record.last_cycle = cycle_;
     }
-    if (!port_abort_) link_->on_port_word(word.data);
+    if (!port_abort_) {
+      if (cfg_.flight())
+        link_->on_port_word(word.data, word.last, word.keep == 0xF);
+      else
+        link_->on_port_word(word.data);
+    }
     in_valid_ = false;
+  } else if (in_valid_) {
+    ++in_stalled_offers_;
   }
   if (tp_in_ready) ++in_ready_cycles_;
 
   // Egress transfer
+  if (tp_out_valid && cfg_.flight() && out_keep_ != 0xF) ++tkeep_errors_;
   if (tp_out_valid && out_ready_) {
     ++out_words_;
-    if (parser_.push(tp_out_data, cycle_)) on_response(parser_.last());
+    if (!parser_.in_packet()) response_first_cycle_ = cycle_;
+    bool ended = parser_.push(tp_out_data, cycle_);
+    if (cfg_.flight() && ended != out_last_) {
+      ++tlast_errors_;
+      if (tlast_errors_ <= 5)
+        info("m_axis_tlast %d on egress word %08x, the response %s there", out_last_, tp_out_data,
+             ended ? "ends" : "does not end");
+    }
+    if (ended) on_response(parser_.last());
   }
   // A word offered and not taken in the cycle before must still be offered, except where
   // rst_n or PORT_CTRL.ABORT cut the response
-  if (out_valid_prev_ && !port_abort_ && (!tp_out_valid || tp_out_data != out_data_prev_))
+  if (out_valid_prev_ && !port_abort_ &&
+      (!tp_out_valid || tp_out_data != out_data_prev_ ||
+       (cfg_.flight() && out_last_ != out_last_prev_)))
     ++egress_valid_drops_;
   out_valid_prev_ = tp_out_valid && !out_ready_;
   out_data_prev_ = tp_out_data;
+  out_last_prev_ = out_last_;
+
+  // APB transfer ending at this edge
+  if (cfg_.flight()) apb_edge();
 
   sender_.tick();
   for (auto& hook : cycle_hooks_) hook();
@@ -803,7 +948,10 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
 
   // Drive the pins for the next cycle
   if (rst_n_driven_ && !rst_n_) on_reset_asserted();
-  if (!rst_n_driven_ && rst_n_) reset_quiet_ = RESET_QUIET_CYCLES;
+  if (!rst_n_driven_ && rst_n_) {
+    reset_quiet_ = RESET_QUIET_CYCLES;
+    release_cycle_ = cycle_;
+  }
   rst_n_driven_ = rst_n_;
   if (!in_valid_ && !in_queue_.empty() && chance(in_valid_probability_)) in_valid_ = true;
   if (in_valid_) in_data_ = in_queue_.front().data;
@@ -813,8 +961,41 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
   out_ready_ = chance(out_ready_probability_);
   *tp_out_ready = out_ready_;
   *func_traffic = func_traffic_;
+
+  // Start a waiting APB transfer, after a random number of idle cycles
+  if (cfg_.flight() && apb_phase_ == 0 && apb_pending_ && !chance(apb_gap_probability_)) {
+    apb_pending_ = false;
+    apb_phase_ = 1;
+    apb_waits_ = 0;
+    apb_start_cycle_ = cycle_;
+    apb_spanned_reset_ = !rst_n_driven_;
+  }
   ++cycle_;
   return 0;
+}
+
+void Harness::dpi_flight_in(bool m_tlast, uint32_t m_tkeep, bool pready, uint32_t prdata,
+                            bool pslverr) {
+  out_last_ = m_tlast;
+  out_keep_ = m_tkeep & 0xF;
+  pready_ = pready;
+  prdata_ = prdata;
+  pslverr_ = pslverr;
+}
+
+void Harness::dpi_flight_out(bool* s_tlast, uint32_t* s_tkeep, bool* psel, bool* penable,
+                             bool* pwrite, uint32_t* paddr, uint32_t* pwdata, uint32_t* pstrb,
+                             uint32_t* pprot) {
+  bool offered = in_valid_ && !in_queue_.empty();
+  *s_tlast = offered && in_queue_.front().last;
+  *s_tkeep = offered ? in_queue_.front().keep : 0xF;
+  *psel = apb_phase_ != 0;
+  *penable = apb_phase_ == 2;
+  *pwrite = apb_transfer_.write;
+  *paddr = apb_transfer_.address & 0xFFF;
+  *pwdata = apb_transfer_.data;
+  *pstrb = apb_transfer_.strobe & 0xF;
+  *pprot = apb_transfer_.prot & 0x7;
 }
 
 int Harness::start_bitbang() {
@@ -1131,6 +1312,30 @@ void cpn_tb_voted_poll(int* target, int* index, int* copy, int* bit_index) {
 }
 
 void cpn_tb_voted_glitch(int macro) { harness().dpi_voted_glitch(macro); }
+
+// Flight pins: the inputs before cpn_tb_cycle at each edge, the outputs after it
+void cpn_tb_flight_in(svBit m_axis_tlast, int m_axis_tkeep, svBit pready, int prdata,
+                      svBit pslverr) {
+  harness().dpi_flight_in(m_axis_tlast, static_cast<uint32_t>(m_axis_tkeep), pready,
+                          static_cast<uint32_t>(prdata), pslverr);
+}
+
+void cpn_tb_flight_out(svBit* s_axis_tlast, int* s_axis_tkeep, svBit* psel, svBit* penable,
+                       svBit* pwrite, int* paddr, int* pwdata, int* pstrb, int* pprot) {
+  bool last = false, select = false, enable = false, write = false;
+  uint32_t keep = 0, address = 0, data = 0, strobe = 0, prot = 0;
+  harness().dpi_flight_out(&last, &keep, &select, &enable, &write, &address, &data, &strobe,
+                           &prot);
+  *s_axis_tlast = last;
+  *s_axis_tkeep = static_cast<int>(keep);
+  *psel = select;
+  *penable = enable;
+  *pwrite = write;
+  *paddr = static_cast<int>(address);
+  *pwdata = static_cast<int>(data);
+  *pstrb = static_cast<int>(strobe);
+  *pprot = static_cast<int>(prot);
+}
 
 void cpn_tb_repair_word(int macro, const svBitVecVal* word) {
   harness().dpi_repair_word(macro, static_cast<uint64_t>(word[0]) | static_cast<uint64_t>(word[1]) << 32);

@@ -44,6 +44,7 @@ struct TbConfig {
   Geom geom[4];
   std::vector<int> macro_type;
   const Geom& macro_geom(int macro) const { return geom[macro_type[macro]]; }
+  bool flight() const { return build == 1; }
 };
 
 // One ingress packet to send. Corruptions apply to this transmission only.
@@ -66,6 +67,12 @@ struct TxPacket {
   std::optional<uint32_t> length_field;  // header length differing from the payload
   std::optional<uint32_t> reserved0;  // header reserved field
   std::vector<uint32_t> raw_words;    // when set, sent as they are
+
+  // Flight port hooks. A flight packet is sent with RS unless rs_clear asks otherwise.
+  bool rs_clear = false;               // send with RS clear, dropped with RS_OFF
+  int extra_words = 0;                 // words after the last one, TLAST on the final one
+  bool no_tlast = false;               // no TLAST at all, as from a sender that stopped
+  std::vector<int> keep_partial_words;  // port words sent with TKEEP not all ones
 };
 
 // What the model knows about one transmission
@@ -133,6 +140,24 @@ struct VotedCopies {
   bool disagree = false;
 };
 
+// One APB4 transfer of the harness's master
+struct ApbTransfer {
+  uint32_t address = 0;
+  bool write = false;
+  uint32_t data = 0;
+  uint32_t strobe = 0xF;  // zero for reads
+  uint32_t prot = 0;
+};
+
+// Outcome of the last APB4 transfer
+struct ApbResult {
+  bool done = false;
+  uint32_t data = 0;
+  bool error = false;
+  int wait_states = 0;
+  uint64_t end_cycle = 0;
+};
+
 // Per-cycle view of a functional macro port, for memory tests
 using FuncHook = std::function<void(int macro, const uint32_t* rdata, bool bist_active,
                                     uint32_t* req, uint32_t* ecc)>;
@@ -175,7 +200,8 @@ class Harness {
 
   // Ingress port
   int send(const TxPacket& packet);  // queues one transmission, returns its record id
-  void send_words(const std::vector<uint32_t>& words);
+  // Raw words; in the flight build the last one carries TLAST when last_marks_end is set
+  void send_words(const std::vector<uint32_t>& words, bool last_marks_end = false);
   bool ingress_idle() const;
   bool wait_ingress_idle(uint64_t max_cycles);
   void set_ingress_valid_probability(double probability) { in_valid_probability_ = probability; }
@@ -196,6 +222,26 @@ class Harness {
   uint64_t egress_words() const { return out_words_; }
   // Takes the next response's sequence number as it comes, after responses were discarded
   void resync_response_seq() { resync_response_seq_ = true; }
+
+  // Flight ports. RS of packets sent without RS (0 picks t at random for each packet),
+  // and counts of the stream checks at the master and slave.
+  bool flight() const { return cfg_.flight(); }
+  void set_flight_rs_t(int t) { flight_t_ = t; }
+  uint64_t egress_tlast_errors() const { return tlast_errors_; }
+  uint64_t egress_tkeep_errors() const { return tkeep_errors_; }
+  uint64_t ingress_stalled_offers() const { return in_stalled_offers_; }
+
+  // APB4 master (flight). reg_access uses it with full strobes and random PPROT. The
+  // master keeps a transfer going through rst_n, as a processor outside the block would.
+  ApbResult apb_access(const ApbTransfer& transfer, uint64_t max_cycles = 20000);
+  void apb_start(const ApbTransfer& transfer);  // starts a transfer and returns at once
+  bool apb_busy() const { return apb_pending_ || apb_phase_ != 0; }
+  bool apb_in_access() const { return apb_phase_ == 2; }  // PENABLE driven this cycle
+  const ApbResult& apb_last() const { return apb_last_; }
+  void set_apb_gap_probability(double probability) { apb_gap_probability_ = probability; }
+  uint64_t apb_transfers() const { return apb_transfers_; }
+  int apb_max_wait_states() const { return apb_max_waits_; }
+  bool pready() const { return pready_; }
 
   // Status pins
   bool repair_ready() const { return repair_ready_; }
@@ -261,6 +307,9 @@ class Harness {
                         const uint32_t* copy_c, bool disagree);
   void dpi_voted_poll(int* target, int* index, int* copy, int* bit);
   void dpi_voted_glitch(int macro);
+  void dpi_flight_in(bool m_tlast, uint32_t m_tkeep, bool pready, uint32_t prdata, bool pslverr);
+  void dpi_flight_out(bool* s_tlast, uint32_t* s_tkeep, bool* psel, bool* penable, bool* pwrite,
+                      uint32_t* paddr, uint32_t* pwdata, uint32_t* pstrb, uint32_t* pprot);
   int dpi_finish();
 
   // Test body entry, used by the coroutine
@@ -276,6 +325,8 @@ class Harness {
   void end_run();
   std::vector<uint32_t> build_words(const TxPacket& packet, TxRecord& record);
   void check_upset();
+  void apb_edge();
+  void note_register_write(uint32_t address, uint32_t data, bool error);
 
   TbConfig cfg_;
   std::string test_name_;
@@ -304,9 +355,14 @@ class Harness {
   uint32_t tap_ir_ = TAP_IR_IDCODE;
   uint64_t drain_cycles_ = 200000;
 
-  // Register state the models follow
+  // Register state the models follow. A response whose first word left before the last
+  // CTRL write ended may still carry the RS and t of before the write.
   bool resp_rs_ = false;
   int resp_t_ = 16;
+  bool resp_rs_before_ = false;
+  int resp_t_before_ = 16;
+  uint64_t ctrl_write_end_ = 0;
+  uint64_t response_first_cycle_ = 0;
   bool net_owner_mailbox_ = false;
   bool port_abort_ = false;
   std::map<int, std::function<Application(const Packet&)>> appliers_;
@@ -316,6 +372,7 @@ class Harness {
     uint32_t data;
     int record;  // -1 for raw words
     bool last;
+    uint32_t keep = 0xF;
   };
   std::deque<PortWord> in_queue_;
   bool in_valid_ = false;
@@ -337,6 +394,31 @@ class Harness {
   bool out_valid_prev_ = false;
   uint32_t out_data_prev_ = 0;
   uint64_t egress_valid_drops_ = 0;
+
+  // Flight stream pins and checks
+  int flight_t_ = 0;
+  bool out_last_ = false;
+  uint32_t out_keep_ = 0xF;
+  bool out_last_prev_ = false;
+  uint64_t tlast_errors_ = 0;
+  uint64_t tkeep_errors_ = 0;
+  uint64_t in_stalled_offers_ = 0;
+
+  // APB4 master: phase 0 idle, 1 setup, 2 access, as driven in the cycle now ending
+  bool pready_ = false;
+  uint32_t prdata_ = 0;
+  bool pslverr_ = false;
+  int apb_phase_ = 0;
+  bool apb_pending_ = false;
+  ApbTransfer apb_transfer_;
+  ApbResult apb_last_;
+  int apb_waits_ = 0;
+  bool apb_spanned_reset_ = false;
+  uint64_t apb_start_cycle_ = 0;
+  uint64_t release_cycle_ = 0;
+  double apb_gap_probability_ = 0.3;
+  uint64_t apb_transfers_ = 0;
+  int apb_max_waits_ = 0;
 
   // Status
   bool in_ready_ = false;

@@ -2,6 +2,7 @@
 
 #include "cpn_link_model.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "cpn_rs.h"
@@ -13,6 +14,8 @@ LinkModel::LinkModel(Applier applier, Reporter reporter)
 
 void LinkModel::reset() {
   state_ = State::Hunt;
+  framing_bad_ = false;
+  header_keep_bad_ = false;
   window_.clear();
   body_.clear();
   hunting_ = false;
@@ -47,6 +50,82 @@ void LinkModel::on_port_word(uint32_t word) {
   window_.pop_front();
 }
 
+void LinkModel::on_port_word(uint32_t word, bool last, bool keep_ok) {
+  if (!flight_) {
+    on_port_word(word);
+    return;
+  }
+  switch (state_) {
+    case State::Skip:
+      if (last) state_ = State::Hunt;
+      return;
+
+    case State::Discard:
+      if (hunt_discarded_ < 0xFFFF) ++hunt_discarded_;
+      if (last) state_ = State::Hunt;
+      return;
+
+    case State::Body:
+      body_.push_back(word);
+      if (!keep_ok) framing_bad_ = true;
+      if (body_.size() < body_words_) {
+        // TLAST before the last word the header gives: the next word starts a packet
+        if (last) {
+          expect_drop(header_fields_, CAUSE_FRAMING);
+          last_accepted_ = false;
+          state_ = State::Hunt;
+        }
+        return;
+      }
+      // The last word without TLAST: the words up to TLAST are not counted
+      if (!last) framing_bad_ = true;
+      packet_done();
+      if (!last) state_ = State::Skip;
+      return;
+
+    case State::Hunt:
+      break;
+  }
+
+  // Header words
+  if (window_.empty()) header_keep_bad_ = false;
+  window_.push_back(word);
+  if (!keep_ok) header_keep_bad_ = true;
+  if (window_.size() < 2) {
+    // A packet of one word fails its header check
+    if (last) header_failed(1);
+    return;
+  }
+  header_[0] = window_[0];
+  header_[1] = window_[1];
+  window_.clear();
+  if (!header_ok(header_)) {
+    header_failed(2);
+    if (!last) state_ = State::Discard;
+    return;
+  }
+  framing_bad_ = header_keep_bad_;
+  header_found();
+  if (early_cause_ != CAUSE_NONE) {
+    state_ = last ? State::Hunt : State::Skip;
+    return;
+  }
+  if (last) {
+    expect_drop(header_fields_, CAUSE_FRAMING);
+    last_accepted_ = false;
+    state_ = State::Hunt;
+  }
+}
+
+void LinkModel::header_failed(size_t words) {
+  window_.clear();
+  if (!hunting_) {
+    ++header_failures_;
+  }
+  hunting_ = true;
+  hunt_discarded_ = std::min<uint32_t>(0xFFFF, hunt_discarded_ + static_cast<uint32_t>(words));
+}
+
 void LinkModel::header_found() {
   header_fields_ = decode_header(header_);
   if (hunting_) {
@@ -79,6 +158,8 @@ void LinkModel::header_found() {
     early_cause_ = CAUSE_LENGTH;
   else if (!is_ingress_type(header_fields_.type))
     early_cause_ = CAUSE_TYPE;
+  else if (flight_ && !header_fields_.rs)
+    early_cause_ = CAUSE_RS_OFF;
   if (early_cause_ != CAUSE_NONE) expect_drop(header_fields_, early_cause_);
 }
 
@@ -110,6 +191,7 @@ bool LinkModel::abort_packet() {
   body_.clear();
   hunting_ = false;
   hunt_discarded_ = 0;
+  framing_bad_ = false;
   return dropped;
 }
 
@@ -131,6 +213,12 @@ void LinkModel::packet_done() {
   state_ = State::Hunt;
   const Header& header = header_fields_;
   if (early_cause_ != CAUSE_NONE) return;
+  if (framing_bad_) {
+    framing_bad_ = false;
+    expect_drop(header, CAUSE_FRAMING);
+    last_accepted_ = false;
+    return;
+  }
 
   // Decode the body as any bounded-distance decoder would
   std::vector<uint32_t> plain;

@@ -54,6 +54,10 @@ class LinkModel {
 
   void reset();                      // rst_n: sequence numbers and the framer restart
   void on_port_word(uint32_t word);  // every word the port took, in order
+  // Flight port: TLAST ends every packet and a word with TKEEP not all ones spoils it.
+  // A failing header discards to TLAST, and packets must carry RS.
+  void set_flight(bool flight) { flight_ = flight; }
+  void on_port_word(uint32_t word, bool last, bool keep_ok);
   // Returns true when the response was expected; FAIL_LOG and MBIST_RESULT are not its own
   bool on_response(const RxPacket& packet);
   void set_source_limit(uint32_t words) { length_limit_ = words; }
@@ -75,10 +79,12 @@ class LinkModel {
   const std::vector<std::pair<int, uint32_t>>& accepted_log() const { return accepted_log_; }
 
  private:
-  enum class State { Hunt, Body };
+  // Discard: after a failing flight header, counted. Skip: to TLAST, not counted.
+  enum class State { Hunt, Body, Discard, Skip };
   void header_found();
   void packet_done();
   void expect_drop(const Header& header, int cause);
+  void header_failed(size_t words);
 
   Applier applier_;
   Reporter reporter_;
@@ -89,6 +95,9 @@ class LinkModel {
   std::vector<uint32_t> body_;
   size_t body_words_ = 0;
   int early_cause_ = CAUSE_NONE;
+  bool flight_ = false;
+  bool framing_bad_ = false;
+  bool header_keep_bad_ = false;
   bool aborted_pending_ = false;
   Header aborted_header_;
   uint32_t hunt_discarded_ = 0;

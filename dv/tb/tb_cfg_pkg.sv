@@ -13,6 +13,10 @@ package tb_cfg_pkg;
   localparam int TB_CFG_GEOM_MAX = 5;
   localparam int TB_CFG_MACROS512 = 6;
   localparam int TB_CFG_WIDE_NODE = 7;
+  localparam int TB_CFG_FLIGHT = 8;
+  localparam int TB_CFG_FLIGHT_ONE_NODE = 9;
+  localparam int TB_CFG_FLIGHT_NET64 = 10;
+  localparam int TB_CFG_FLIGHT_MACROS512 = 11;
 
   // Geometries at the ends of the macro ranges
   localparam cpn_geom_t GEOM_MIN_ALL = '{
@@ -76,7 +80,7 @@ package tb_cfg_pkg;
     return types;
   endfunction
 
-  function automatic cpn_cfg_t tb_cfg(input int sel);
+  function automatic cpn_cfg_t tb_cfg_sizes(input int sel);
     cpn_cfg_t cfg;
     cfg = CPN_CFG_DEFAULT;
     case (sel)
@@ -136,6 +140,20 @@ package tb_cfg_pkg;
       end
       default: ;
     endcase
+    return cfg;
+  endfunction
+
+  // Flight selections take the geometry of their ground counterpart
+  function automatic cpn_cfg_t tb_cfg(input int sel);
+    cpn_cfg_t cfg;
+    case (sel)
+      TB_CFG_FLIGHT: cfg = tb_cfg_sizes(TB_CFG_DEFAULT);
+      TB_CFG_FLIGHT_ONE_NODE: cfg = tb_cfg_sizes(TB_CFG_ONE_NODE);
+      TB_CFG_FLIGHT_NET64: cfg = tb_cfg_sizes(TB_CFG_NET64);
+      TB_CFG_FLIGHT_MACROS512: cfg = tb_cfg_sizes(TB_CFG_MACROS512);
+      default: return tb_cfg_sizes(sel);
+    endcase
+    cfg.build = BUILD_FLIGHT;
     return cfg;
   endfunction
 

@@ -1,4 +1,4 @@
-// Ground top testbench
+// Top testbench
 
 `timescale 1ps / 1ps
 
@@ -72,6 +72,24 @@ module tb_top;
     output int tp_in_data,
     output bit tp_out_ready,
     output bit func_traffic
+  );
+  import "DPI-C" function void cpn_tb_flight_in(
+    input bit m_axis_tlast,
+    input int m_axis_tkeep,
+    input bit pready,
+    input int prdata,
+    input bit pslverr
+  );
+  import "DPI-C" function void cpn_tb_flight_out(
+    output bit s_axis_tlast,
+    output int s_axis_tkeep,
+    output bit psel,
+    output bit penable,
+    output bit pwrite,
+    output int paddr,
+    output int pwdata,
+    output int pstrb,
+    output int pprot
   );
   import "DPI-C" function int cpn_tb_finish();
   import "DPI-C" function void cpn_tb_tck(
@@ -169,6 +187,33 @@ module tb_top;
   logic                                 irq_uncorrectable;
   logic                                 irq_scrub_mismatch;
 
+  // Flight pins
+  logic             [       WORD_W-1:0] s_axis_tdata;
+  logic             [              3:0] s_axis_tkeep;
+  logic                                 s_axis_tlast;
+  logic                                 s_axis_tvalid;
+  logic                                 s_axis_tready;
+  logic             [       WORD_W-1:0] m_axis_tdata;
+  logic             [              3:0] m_axis_tkeep;
+  logic                                 m_axis_tlast;
+  logic                                 m_axis_tvalid;
+  logic                                 m_axis_tready;
+  logic                                 psel;
+  logic                                 penable;
+  logic                                 pwrite;
+  logic             [             11:0] paddr;
+  logic             [       WORD_W-1:0] pwdata;
+  logic             [              3:0] pstrb;
+  logic             [              2:0] pprot;
+  logic                                 pready;
+  logic             [       WORD_W-1:0] prdata;
+  logic                                 pslverr;
+
+  // Packet port of either build, as the harness sees it
+  logic                                 port_in_ready;
+  logic                                 port_out_valid;
+  logic             [       WORD_W-1:0] port_out_data;
+
   // Testbench state
   cpn_repair_word_t                     last_repair_word   [MACROS];
   bit                                   first_edge;
@@ -187,45 +232,108 @@ module tb_top;
   int                                   upset_copy;
   int                                   upset_bit;
 
-  cpn_top_ground #(
-      .CFG(CFG)
-  ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tp_in_data        (tp_in_data),
-      .tp_in_valid       (tp_in_valid),
-      .tp_in_ready       (tp_in_ready),
-      .tp_out_data       (tp_out_data),
-      .tp_out_valid      (tp_out_valid),
-      .tp_out_ready      (tp_out_ready),
-      .tck               (tck),
-      .trst_n            (trst_n),
-      .tms               (tms),
-      .tdi               (tdi),
-      .tdo               (tdo),
-      .tdo_en            (tdo_en),
-      .otp_req_valid     (otp_req_valid),
-      .otp_req_ready     (otp_req_ready),
-      .otp_req_addr      (otp_req_addr),
-      .otp_rsp_valid     (otp_rsp_valid),
-      .otp_rsp_data      (otp_rsp_data),
-      .scan_in           (scan_in),
-      .scan_shift        (scan_shift),
-      .scan_capture      (scan_capture),
-      .scan_ce           (scan_ce),
-      .scan_out          (scan_out),
-      .func_req          (func_req),
-      .func_rdata        (func_rdata),
-      .bist_active       (bist_active),
-      .raw_req           (raw_req),
-      .raw_rdata         (raw_rdata),
-      .ecc_event         (ecc_event),
-      .repair_word       (repair_word),
-      .repair_ready      (repair_ready),
-      .irq_unrepairable  (irq_unrepairable),
-      .irq_uncorrectable (irq_uncorrectable),
-      .irq_scrub_mismatch(irq_scrub_mismatch)
-  );
+  // Both branches carry the name g_dut, so the paths below (g_dut.dut.u_core) hold in
+  // either build. Names in such paths are resolved against the last branch, so the ground
+  // top comes last and a flight build also compiles the ground top.
+  if (CFG.build == BUILD_FLIGHT) begin : g_dut
+    cpn_top_flight #(
+        .CFG(CFG)
+    ) dut (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axis_tdata      (s_axis_tdata),
+        .s_axis_tkeep      (s_axis_tkeep),
+        .s_axis_tlast      (s_axis_tlast),
+        .s_axis_tvalid     (s_axis_tvalid),
+        .s_axis_tready     (s_axis_tready),
+        .m_axis_tdata      (m_axis_tdata),
+        .m_axis_tkeep      (m_axis_tkeep),
+        .m_axis_tlast      (m_axis_tlast),
+        .m_axis_tvalid     (m_axis_tvalid),
+        .m_axis_tready     (m_axis_tready),
+        .psel              (psel),
+        .penable           (penable),
+        .pwrite            (pwrite),
+        .paddr             (paddr),
+        .pwdata            (pwdata),
+        .pstrb             (pstrb),
+        .pprot             (pprot),
+        .pready            (pready),
+        .prdata            (prdata),
+        .pslverr           (pslverr),
+        .otp_req_valid     (otp_req_valid),
+        .otp_req_ready     (otp_req_ready),
+        .otp_req_addr      (otp_req_addr),
+        .otp_rsp_valid     (otp_rsp_valid),
+        .otp_rsp_data      (otp_rsp_data),
+        .scan_in           (scan_in),
+        .scan_shift        (scan_shift),
+        .scan_capture      (scan_capture),
+        .scan_ce           (scan_ce),
+        .scan_out          (scan_out),
+        .func_req          (func_req),
+        .func_rdata        (func_rdata),
+        .bist_active       (bist_active),
+        .raw_req           (raw_req),
+        .raw_rdata         (raw_rdata),
+        .ecc_event         (ecc_event),
+        .repair_word       (repair_word),
+        .repair_ready      (repair_ready),
+        .irq_unrepairable  (irq_unrepairable),
+        .irq_uncorrectable (irq_uncorrectable),
+        .irq_scrub_mismatch(irq_scrub_mismatch)
+    );
+
+    assign port_in_ready  = s_axis_tready;
+    assign port_out_valid = m_axis_tvalid;
+    assign port_out_data  = m_axis_tdata;
+    assign tdo            = 1'b0;
+    assign tdo_en         = 1'b0;
+  end else begin : g_dut
+    cpn_top_ground #(
+        .CFG(CFG)
+    ) dut (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .tp_in_data        (tp_in_data),
+        .tp_in_valid       (tp_in_valid),
+        .tp_in_ready       (tp_in_ready),
+        .tp_out_data       (tp_out_data),
+        .tp_out_valid      (tp_out_valid),
+        .tp_out_ready      (tp_out_ready),
+        .tck               (tck),
+        .trst_n            (trst_n),
+        .tms               (tms),
+        .tdi               (tdi),
+        .tdo               (tdo),
+        .tdo_en            (tdo_en),
+        .otp_req_valid     (otp_req_valid),
+        .otp_req_ready     (otp_req_ready),
+        .otp_req_addr      (otp_req_addr),
+        .otp_rsp_valid     (otp_rsp_valid),
+        .otp_rsp_data      (otp_rsp_data),
+        .scan_in           (scan_in),
+        .scan_shift        (scan_shift),
+        .scan_capture      (scan_capture),
+        .scan_ce           (scan_ce),
+        .scan_out          (scan_out),
+        .func_req          (func_req),
+        .func_rdata        (func_rdata),
+        .bist_active       (bist_active),
+        .raw_req           (raw_req),
+        .raw_rdata         (raw_rdata),
+        .ecc_event         (ecc_event),
+        .repair_word       (repair_word),
+        .repair_ready      (repair_ready),
+        .irq_unrepairable  (irq_unrepairable),
+        .irq_uncorrectable (irq_uncorrectable),
+        .irq_scrub_mismatch(irq_scrub_mismatch)
+    );
+
+    assign port_in_ready  = tp_in_ready;
+    assign port_out_valid = tp_out_valid;
+    assign port_out_data  = tp_out_data;
+  end
 
   // Drive every testbench-owned pin from time zero. Both resets fall at 1 ps, so the
   // asynchronous resets see an edge even where registers start from random values.
@@ -235,6 +343,18 @@ module tb_top;
     tp_in_data = '0;
     tp_in_valid = 1'b0;
     tp_out_ready = 1'b0;
+    s_axis_tdata = '0;
+    s_axis_tkeep = '1;
+    s_axis_tlast = 1'b0;
+    s_axis_tvalid = 1'b0;
+    m_axis_tready = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
     tck = 1'b0;
     first_edge = 1'b1;
     voted_target = VOTED_NONE;
@@ -294,6 +414,15 @@ module tb_top;
     int next_in_data;
     bit next_out_ready;
     bit func_traffic;
+    bit next_tlast;
+    int next_tkeep;
+    bit next_psel;
+    bit next_penable;
+    bit next_pwrite;
+    int next_paddr;
+    int next_pwdata;
+    int next_pstrb;
+    int next_pprot;
     int done;
 
     // Report the watched voted register as it stands before this edge
@@ -356,10 +485,13 @@ module tb_top;
     first_edge <= 1'b0;
 
     // Packet port, resets and the test itself
+    if (CFG.build == BUILD_FLIGHT)
+      cpn_tb_flight_in(m_axis_tlast === 1'b1, int'(m_axis_tkeep), pready === 1'b1, prdata,
+                       pslverr === 1'b1);
     done = cpn_tb_cycle(
-      tp_in_ready === 1'b1,
-      tp_out_valid === 1'b1,
-      tp_out_data,
+      port_in_ready === 1'b1,
+      port_out_valid === 1'b1,
+      port_out_data,
       repair_ready === 1'b1,
       irq_unrepairable === 1'b1,
       irq_uncorrectable === 1'b1,
@@ -371,9 +503,26 @@ module tb_top;
       func_traffic
     );
     rst_n <= next_rst_n;
-    tp_in_valid <= next_in_valid;
-    tp_in_data <= next_in_data;
-    tp_out_ready <= next_out_ready;
+    if (CFG.build == BUILD_FLIGHT) begin
+      cpn_tb_flight_out(next_tlast, next_tkeep, next_psel, next_penable, next_pwrite, next_paddr,
+                        next_pwdata, next_pstrb, next_pprot);
+      s_axis_tvalid <= next_in_valid;
+      s_axis_tdata <= next_in_data;
+      s_axis_tlast <= next_tlast;
+      s_axis_tkeep <= 4'(next_tkeep);
+      m_axis_tready <= next_out_ready;
+      psel <= next_psel;
+      penable <= next_penable;
+      pwrite <= next_pwrite;
+      paddr <= 12'(next_paddr);
+      pwdata <= next_pwdata;
+      pstrb <= 4'(next_pstrb);
+      pprot <= 3'(next_pprot);
+    end else begin
+      tp_in_valid <= next_in_valid;
+      tp_in_data <= next_in_data;
+      tp_out_ready <= next_out_ready;
+    end
 
     // Take the register to watch and any upset for the coming falling edge
     cpn_tb_voted_poll(voted_target, voted_index, upset_copy, upset_bit);
@@ -403,25 +552,25 @@ module tb_top;
   for (genvar k = 0; k < NODES; k++) begin : g_node_voted
     cpn_node_cfg_t upset_value;
 
-    assign node_copy[k][0]  = VOTED_BITS'(dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a);
-    assign node_copy[k][1]  = VOTED_BITS'(dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b);
-    assign node_copy[k][2]  = VOTED_BITS'(dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c);
-    assign node_disagree[k] = dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.disagree;
+    assign node_copy[k][0]  = VOTED_BITS'(g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a);
+    assign node_copy[k][1]  = VOTED_BITS'(g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b);
+    assign node_copy[k][2]  = VOTED_BITS'(g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c);
+    assign node_disagree[k] = g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.disagree;
 
     always @(negedge clk) begin
       if (voted_target == VOTED_NODE_CFG && voted_index == k && upset_copy >= 0) begin
         upset_value = cpn_node_cfg_t'(node_copy[k][upset_copy][NODE_CFG_BITS-1:0] ^
                                       (NODE_CFG_BITS'(1) << (upset_bit % NODE_CFG_BITS)));
         case (upset_copy)
-          0: force dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a = upset_value;
-          1: force dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b = upset_value;
-          default: force dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c = upset_value;
+          0: force g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a = upset_value;
+          1: force g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b = upset_value;
+          default: force g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c = upset_value;
         endcase
         #(CLK_HALF_PS / 2);
         case (upset_copy)
-          0: release dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a;
-          1: release dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b;
-          default: release dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c;
+          0: release g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_a;
+          1: release g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_b;
+          default: release g_dut.dut.u_core.u_scan_net.g_node[k].u_node.u_cfg.copy_c;
         endcase
       end
     end
@@ -434,18 +583,18 @@ module tb_top;
     logic [STATE_BITS-1:0] upset_state;
     bit upset_open;
 
-    assign word_copy[m][0] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a);
-    assign word_copy[m][1] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b);
-    assign word_copy[m][2] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c);
-    assign word_disagree[m] = dut.u_core.g_wrap[m].u_wrap.u_word_reg.disagree;
-    assign modified_copy[m][0] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a);
-    assign modified_copy[m][1] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b);
-    assign modified_copy[m][2] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c);
-    assign modified_disagree[m] = dut.u_core.g_wrap[m].u_wrap.u_modified_reg.disagree;
-    assign state_copy[m][0] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a);
-    assign state_copy[m][1] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b);
-    assign state_copy[m][2] = VOTED_BITS'(dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c);
-    assign state_disagree[m] = dut.u_core.g_wrap[m].u_wrap.u_state_reg.disagree;
+    assign word_copy[m][0] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a);
+    assign word_copy[m][1] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b);
+    assign word_copy[m][2] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c);
+    assign word_disagree[m] = g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.disagree;
+    assign modified_copy[m][0] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a);
+    assign modified_copy[m][1] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b);
+    assign modified_copy[m][2] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c);
+    assign modified_disagree[m] = g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.disagree;
+    assign state_copy[m][0] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a);
+    assign state_copy[m][1] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b);
+    assign state_copy[m][2] = VOTED_BITS'(g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c);
+    assign state_disagree[m] = g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.disagree;
 
     // Report any move of the port while a copy is upset
     always @(repair_word[m]) begin
@@ -460,44 +609,44 @@ module tb_top;
             upset_word = cpn_repair_word_t'(word_copy[m][upset_copy][REPAIR_BITS-1:0] ^
                                             (REPAIR_BITS'(1) << (upset_bit % REPAIR_BITS)));
             case (upset_copy)
-              0: force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a = upset_word;
-              1: force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b = upset_word;
-              default: force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c = upset_word;
+              0: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a = upset_word;
+              1: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b = upset_word;
+              default: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c = upset_word;
             endcase
             #(CLK_HALF_PS / 2);
             case (upset_copy)
-              0: release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a;
-              1: release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b;
-              default: release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c;
+              0: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a;
+              1: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b;
+              default: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c;
             endcase
           end
           VOTED_MODIFIED: begin
             upset_modified = ~modified_copy[m][upset_copy][0];
             case (upset_copy)
-              0: force dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a = upset_modified;
-              1: force dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b = upset_modified;
-              default: force dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c = upset_modified;
+              0: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a = upset_modified;
+              1: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b = upset_modified;
+              default: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c = upset_modified;
             endcase
             #(CLK_HALF_PS / 2);
             case (upset_copy)
-              0: release dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a;
-              1: release dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b;
-              default: release dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c;
+              0: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_a;
+              1: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_b;
+              default: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_modified_reg.copy_c;
             endcase
           end
           VOTED_STATE: begin
             upset_state = state_copy[m][upset_copy][STATE_BITS-1:0] ^
                           (STATE_BITS'(1) << (upset_bit % STATE_BITS));
             case (upset_copy)
-              0: force dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a = upset_state;
-              1: force dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b = upset_state;
-              default: force dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c = upset_state;
+              0: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a = upset_state;
+              1: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b = upset_state;
+              default: force g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c = upset_state;
             endcase
             #(CLK_HALF_PS / 2);
             case (upset_copy)
-              0: release dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a;
-              1: release dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b;
-              default: release dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c;
+              0: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_a;
+              1: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_b;
+              default: release g_dut.dut.u_core.g_wrap[m].u_wrap.u_state_reg.copy_c;
             endcase
           end
           default: ;

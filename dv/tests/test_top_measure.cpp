@@ -40,6 +40,10 @@ double stream_efficiency(Harness& h, bool rs, int t, int packets) {
   const size_t first_record = h.records().size();
   h.scan().reset_counters();
 
+  // The port is measured without gaps, which the flight runs otherwise add
+  h.set_ingress_valid_probability(1.0);
+  h.set_egress_ready_probability(1.0);
+
   // Record where the port held ready low while a word waited
   uint64_t stall_cycles = 0, stalls = 0, longest = 0, run = 0;
   std::map<uint64_t, uint64_t> stall_lengths;
@@ -94,5 +98,6 @@ CPN_TEST(measure_stream_crc) {
 
 CPN_TEST(measure_stream_rs16) {
   double efficiency = stream_efficiency(h, true, 16, 64);
-  h.measure("Stream efficiency (RS t = 16)", efficiency, 84.0);
+  h.measure(h.flight() ? "Stream efficiency (flight, RS t = 16)" : "Stream efficiency (RS t = 16)",
+            efficiency, 84.0);
 }

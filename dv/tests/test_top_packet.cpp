@@ -455,6 +455,7 @@ CPN_TEST(pkt_port_abort) {
   whole.seq = h.sender().next_seq();
   TxPacket cut = whole;
   cut.truncate_words = 4;
+  cut.no_tlast = true;
   h.send(cut);
   h.wait_ingress_idle(10000);
   h.cycles(50);

@@ -226,7 +226,7 @@ CPN_TEST(scan_mailbox_r4) {
   packet.header.seq = 0;
   packet.payload = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
   packet.header.length = static_cast<uint32_t>(packet.payload.size());
-  h.check(mailbox_send(h, encode_packet(packet)), "mailbox OFFER answered with an error");
+  h.check(mailbox_send(h, mailbox_packet_words(h, packet)), "mailbox OFFER answered with an error");
   auto response = mailbox_receive(h);
   if (response) {
     h.check(response->header.type == PKT_ERROR, "mailbox got %s, expected ERROR REFUSED",
@@ -262,16 +262,18 @@ CPN_TEST(mbx_limits) {
   h.info("network handed to the mailbox");
   h.reg_write(REG_CTRL, ctrl_value(false, 16, false, true));
 
-  // Patterns whose words fill a 253-word payload exactly
+  // Patterns whose words fill the longest mailbox payload exactly, 253 words, or 219 with
+  // the RS at t = 16 of the flight build
+  const size_t longest = h.flight() ? 219 : 253;
   std::vector<uint32_t> words;
-  while (words.size() < 253) {
+  while (words.size() < longest) {
     scan.add_patterns(1, 0.0, 0.0);
     words.insert(words.end(), scan.stream.begin(), scan.stream.end());
     scan.stream.clear();
   }
   size_t pattern_words = static_cast<size_t>(scan.gen.config().pattern_words());
-  std::vector<uint32_t> payload(words.begin(), words.begin() + 253);
-  std::vector<uint32_t> rest(words.begin() + 253, words.end());
+  std::vector<uint32_t> payload(words.begin(), words.begin() + longest);
+  std::vector<uint32_t> rest(words.begin() + longest, words.end());
 
   Packet packet;
   packet.header.type = PKT_STREAM;
@@ -279,8 +281,10 @@ CPN_TEST(mbx_limits) {
   packet.header.ack_req = true;
   packet.header.length = static_cast<uint32_t>(payload.size());
   packet.payload = payload;
-  std::vector<uint32_t> port_words = encode_packet(packet);
-  h.check(port_words.size() == 256, "mailbox packet of %zu words", port_words.size());
+  std::vector<uint32_t> port_words = mailbox_packet_words(h, packet);
+  // At t = 16 the 219-word payload and its CRC fill four codewords, 254 port words in all
+  const size_t packet_words = h.flight() ? 254 : 256;
+  h.check(port_words.size() == packet_words, "mailbox packet of %zu words", port_words.size());
   h.info("256-word STREAM through the mailbox (%zu-word patterns)", pattern_words);
   h.scan().accept_stream(payload);
   h.check(mailbox_send(h, port_words), "OFFER of a 256-word packet answered with an error");
@@ -293,10 +297,10 @@ CPN_TEST(mbx_limits) {
   h.info("257 words pushed: the last push and the OFFER are refused");
   Packet longer = packet;
   longer.header.seq = 1;
-  longer.header.length = 254;
+  longer.header.length = static_cast<uint32_t>(longest + 1);
   longer.payload = rest;
-  longer.payload.resize(254, 0);
-  std::vector<uint32_t> long_words = encode_packet(longer);
+  longer.payload.resize(longest + 1, 0);
+  std::vector<uint32_t> long_words = mailbox_packet_words(h, longer);
   for (size_t i = 0; i < 256; ++i) h.reg_write(REG_MBX_IN_DATA, long_words[i]);
   RegResult overrun = h.reg_access(REG_MBX_IN_DATA, true, long_words[256]);
   h.check(overrun.error, "push of word 257 not answered with an error");

@@ -16,9 +16,11 @@ using namespace cpn;
 
 // Check the TAP, a register read and one packet of each response class
 CPN_TEST(smoke) {
-  h.info("reading IDCODE through the TAP");
-  uint32_t idcode = h.tap_idcode();
-  h.check(idcode == h.cfg().idcode, "IDCODE %08x, expected %08x", idcode, h.cfg().idcode);
+  if (!h.flight()) {
+    h.info("reading IDCODE through the TAP");
+    uint32_t idcode = h.tap_idcode();
+    h.check(idcode == h.cfg().idcode, "IDCODE %08x, expected %08x", idcode, h.cfg().idcode);
+  }
 
   h.info("reading register ID");
   uint32_t id = h.reg_read(0x000);
@@ -102,17 +104,19 @@ CPN_TEST(regs_basic) {
             value, mask);
   };
   expect_read(0x00, h.cfg().idcode, 0xFFFFFFFFu, "ID");
-  expect_read(0x04, 16u << 4, 0xFFFFFFFFu, "CTRL after reset");
+  // CTRL.RESP_RS reads one in the flight build
+  const uint32_t resp_rs = h.flight() ? 1u : 0u;
+  expect_read(0x04, (16u << 4) | resp_rs, 0xFFFFFFFFu, "CTRL after reset");
   expect_read(0x08, 0, 0xFFFFFFFFu, "SCRUB_INTERVAL");
   expect_read(0x20, 0, 0xFFFFFFFFu, "SEQ after reset");
   expect_read(0x14, 1u << 3, 1u << 3, "STATUS.NET_DRAINED when idle");
 
   h.info("CTRL write and read back, RESP_T out of range refused");
   h.reg_write(0x04, (5u << 4) | (1u << 12));
-  expect_read(0x04, (5u << 4) | (1u << 12), 0xFFFFFFFFu, "CTRL");
+  expect_read(0x04, (5u << 4) | (1u << 12) | resp_rs, 0xFFFFFFFFu, "CTRL");
   RegResult zero_t = h.reg_access(0x04, true, 0);
   h.check(zero_t.error, "CTRL write with RESP_T = 0 not answered with an error");
-  expect_read(0x04, (5u << 4) | (1u << 12), 0xFFFFFFFFu, "CTRL after a refused write");
+  expect_read(0x04, (5u << 4) | (1u << 12) | resp_rs, 0xFFFFFFFFu, "CTRL after a refused write");
   h.reg_write(0x04, 16u << 4);
 
   h.info("unlisted address answered with an error and zero");

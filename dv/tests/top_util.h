@@ -152,7 +152,16 @@ class ScanSession {
   std::vector<uint32_t> stream;
 };
 
-// Mailbox access through the TAP
+// Port words of a mailbox packet, which carries RS at t = 16 in the flight build
+inline std::vector<uint32_t> mailbox_packet_words(Harness& h, Packet packet) {
+  if (h.flight()) {
+    packet.header.rs = true;
+    packet.header.t = 16;
+  }
+  return encode_packet(packet);
+}
+
+// Mailbox access through the TAP, or APB in the flight build
 inline bool mailbox_send(Harness& h, const std::vector<uint32_t>& words) {
   for (uint32_t word : words) h.reg_write(REG_MBX_IN_DATA, word);
   uint32_t level = h.reg_read(REG_MBX_IN_STATUS) & 0x1FF;
