@@ -66,19 +66,14 @@ Weaknesses
    * - Weakness
      - Detail
    * - Timing is a synthesis estimate only
-     - ``make synth`` meets 3,125 ps with +120.5 ps by the layout estimate
-       of synthesis, but with ideal clocks seven endpoints are negative, the
-       worst at -70.1 ps: the response framer's sequence counters
-       (``resp_seq``), the root's pattern-size product (``product_high``)
-       and the loader's CRC state. Small RTL changes move these paths by up
-       to about 200 ps between runs. The RS decoder's key-equation path has
-       little margin and is a candidate to fail after layout.
-   * - The root's copy of the per-node active flags and capture windows is
-       not voted
-     - The node configurations and the root's pattern geometry are voted.
-       The root's table, which sets the quiet gap and ``net_any_active``, is
-       a plain register, so an upset there can shorten one quiet gap or
-       refuse one STREAM until the next CONFIG rewrites it.
+     - ``make synth`` meets 3,125 ps at the slow corner on both tops, by
+       the layout estimate of synthesis and with ideal clocks (the figures
+       are in the README). No layout was run, so neither figure is a
+       sign-off result, and hold is not timed. Synthesis builds for 0.8 of
+       the period, since at the full period it trades all spare time for
+       area and paths through wide nets then miss the clock with ideal
+       clocks. The slack with ideal clocks moves by up to about 200 ps
+       between runs after small RTL changes.
    * - Random-start simulation in Verilator
      - An asynchronous reset whose net starts low has no falling edge in
        Verilator, so flops behind it are cleared only by the first clock
@@ -96,6 +91,8 @@ Weaknesses
        rebuild their unit testbenches for about 13 minutes. On a 2-core
        machine the run would come near the two-hour limit.
    * - Mutant waivers
-     - Mutants M06 and M17 change reset values that no port can observe.
-       They are waived in ``dv/mutants/mutants.csv`` with that reason, which
-       was argued from the code and not proved by an equivalence tool.
+     - Mutants M06 and M17 change reset values that no port can observe,
+       and both keep their waivers in ``dv/mutants/mutants.csv``. M17 is
+       proved equivalent to the RTL by ``dv/formal/prove_mutant.py``
+       (SymbiYosys, unbounded). M06 is argued from the code only, because
+       its proof did not finish (see the waiver).
