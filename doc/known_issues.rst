@@ -48,7 +48,16 @@ Features not built
 Failing tests
 -------------
 
-None listed.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``flight_apb_read_only`` (configuration 8)
+     - A write to a read-only register ends with ``pslverr`` low, where the
+       APB4 port section of the specification requires ``pslverr``. The
+       register is left unchanged, as required. See the feature row above.
 
 Missed figures
 --------------
