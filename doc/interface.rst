@@ -1761,10 +1761,11 @@ Interval
 value from 1 to 0xFFFFFFFF (about 13.4 s at 320 MHz) sets the time between
 the end of one pass and the start of the next. The interval is counted from
 the cycle in which ``repair_ready`` rises and from the cycle in which a pass
-ends. When it has counted I = ``SCRUB_INTERVAL`` cycles, the next pass starts:
-``SCRUB_STATUS.BUSY`` rises and the first OTP request of the pass is offered
-I + 2 cycles after the end of the previous pass (or the rise of
-``repair_ready``). Passes never overlap.
+ends. When it has counted I = ``SCRUB_INTERVAL`` cycles, the next pass starts.
+If E is the first cycle in which ``repair_ready`` is high, or the first cycle
+in which ``SCRUB_STATUS.BUSY`` is low after a pass, ``BUSY`` is high from
+cycle E + I + 1 and the first OTP request of the pass (address 0) is offered
+in cycle E + I + 2. Passes never overlap.
 
 The count is compared with the register in every cycle. A write that sets a
 value at or below the count already reached starts a pass at once, and a

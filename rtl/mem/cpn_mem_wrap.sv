@@ -32,7 +32,8 @@ module cpn_mem_wrap
     output logic                                 ecc_phys_valid,
     output logic             [   PHYS_COL_W-1:0] ecc_phys_col,
     input  logic                                 ecc_phys_ready,
-    output logic             [       LOST_W-1:0] ecc_lost
+    output logic             [       LOST_W-1:0] ecc_lost,
+    output logic                                 ecc_lost_event
 );
 
   localparam int WIDTH = int'(GEOM.width);
@@ -314,7 +315,9 @@ module cpn_mem_wrap
       ecc_phys_valid <= 1'b0;
       ecc_phys_col <= '0;
       ecc_lost <= '0;
+      ecc_lost_event <= 1'b0;
     end else begin
+      ecc_lost_event <= ecc_accept && ecc_phys_valid && !ecc_take;
       if (ecc_accept && (!ecc_phys_valid || ecc_take)) begin
         ecc_phys_valid <= 1'b1;
         ecc_phys_col   <= ecc_col_next;

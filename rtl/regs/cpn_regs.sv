@@ -34,6 +34,18 @@ module cpn_regs
     input  logic                           ev_unrepairable,
     input  logic                           ev_uncorrectable,
     input  logic                           ev_scrub_mismatch,
+    input  logic                           scrub_busy,
+    input  logic                           scrub_pass_end,
+    input  logic                           scrub_pass_bad,
+    input  logic         [    MACRO_W-1:0] scrub_restored_macro,
+    input  logic                           soft_event,
+    input  logic                           soft_dropped,
+    input  logic         [      MACRO_W:0] soft_lost_count,
+    input  logic                           soft_added,
+    input  logic                           soft_already,
+    input  logic                           soft_no_spare,
+    input  logic         [    MACRO_W-1:0] soft_macro,
+    input  logic         [           11:0] soft_col,
     output logic                           irq_unrepairable,
     output logic                           irq_uncorrectable,
     output logic                           irq_scrub_mismatch,
@@ -80,6 +92,12 @@ module cpn_regs
   localparam offset_t REG_MBX_IN_STATUS = 'h2A;
   localparam offset_t REG_MBX_OUT_DATA = 'h2C;
   localparam offset_t REG_MBX_OUT_STATUS = 'h2D;
+  localparam offset_t REG_SCRUB_STATUS = 'h30;
+  localparam offset_t REG_SCRUB_MISMATCH = 'h31;
+  localparam offset_t REG_SOFT_STATUS = 'h32;
+  localparam offset_t REG_SOFT_COUNTS = 'h33;
+  localparam offset_t REG_ECC_EVENTS = 'h34;
+  localparam offset_t REG_ECC_LOST = 'h35;
 
   // CTRL fields
   localparam int CTRL_RS_BIT = 0;
@@ -102,6 +120,15 @@ module cpn_regs
   localparam int COUNT_W = 16;
 
   localparam logic [1:0] REPAIR_NO_MACRO = 2'd3;
+
+  // Scrub outcomes in SCRUB_STATUS.LAST
+  localparam logic [1:0] PASS_NONE = 2'd0;
+  localparam logic [1:0] PASS_CLEAN = 2'd1;
+  localparam logic [1:0] PASS_BAD = 2'd2;
+  localparam int PASSES_W = 16;
+  localparam int MISMATCH_W = 16;
+  localparam int SOFT_COUNT_W = 8;
+  localparam int ECC_COUNT_W = 32;
   localparam int MBX_OUT_OVERFLOW_BIT = 31;
   localparam logic IS_FLIGHT = (CFG.build == BUILD_FLIGHT);
 
@@ -289,6 +316,110 @@ module cpn_regs
   assign rb_req = '{op: RB_READ, src: RB_SRC_REGS, macro: repair_macro, io: '0, word: '0};
 
   // ---------------------------------------------------------------------------
+  // Scrub and soft-repair status
+  // ---------------------------------------------------------------------------
+
+  logic [           1:0] scrub_last;
+  logic [  PASSES_W-1:0] scrub_passes;
+  logic [MISMATCH_W-1:0] mismatch_count;
+  logic [   MACRO_W-1:0] mismatch_first;
+  logic [MISMATCH_W-1:0] mismatch_base;
+  logic                  mismatch_clear;
+  logic                  no_spare_flag;
+  logic [   MACRO_W-1:0] no_spare_macro;
+  logic [          11:0] no_spare_col;
+  logic                  soft_counts_clear;
+  logic [SOFT_COUNT_W-1:0] soft_count[4];
+  logic [             3:0] soft_count_event;
+  logic                  events_clear;
+  logic                  lost_clear;
+  logic [ECC_COUNT_W-1:0] ecc_events;
+  logic [ECC_COUNT_W-1:0] ecc_lost;
+  logic [ECC_COUNT_W-1:0] events_base;
+  logic [ECC_COUNT_W-1:0] lost_base;
+  logic [  ECC_COUNT_W:0] lost_sum;
+
+  assign mismatch_clear = do_write && offset == REG_SCRUB_MISMATCH;
+  assign soft_counts_clear = do_write && offset == REG_SOFT_COUNTS;
+  assign events_clear = do_write && offset == REG_ECC_EVENTS;
+  assign lost_clear = do_write && offset == REG_ECC_LOST;
+
+  // Count passes and keep the outcome of the last one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_last   <= PASS_NONE;
+      scrub_passes <= '0;
+    end else if (scrub_pass_end) begin
+      scrub_last <= scrub_pass_bad ? PASS_BAD : PASS_CLEAN;
+      if (scrub_passes != '1) scrub_passes <= scrub_passes + 1'b1;
+    end
+  end
+
+  // Count applied RESTOREs after a clear of the same cycle, and keep the first
+  assign mismatch_base = mismatch_clear ? '0 : mismatch_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mismatch_count <= '0;
+      mismatch_first <= '0;
+    end else begin
+      mismatch_count <= mismatch_base;
+      if (mismatch_clear) mismatch_first <= '0;
+      if (ev_scrub_mismatch) begin
+        if (mismatch_base != '1) mismatch_count <= mismatch_base + 1'b1;
+        if (mismatch_base == '0) mismatch_first <= scrub_restored_macro;
+      end
+    end
+  end
+
+  // Keep the last "no spare" answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_spare_flag  <= 1'b0;
+      no_spare_macro <= '0;
+      no_spare_col   <= '0;
+    end else begin
+      if (do_write && offset == REG_SOFT_STATUS && reg_req.wdata[0]) no_spare_flag <= 1'b0;
+      if (soft_no_spare) begin
+        no_spare_flag  <= 1'b1;
+        no_spare_macro <= soft_macro;
+        no_spare_col   <= soft_col;
+      end
+    end
+  end
+
+  // Saturating answer and drop counts
+  assign soft_count_event = {soft_dropped, soft_no_spare, soft_already, soft_added};
+
+  for (genvar k = 0; k < 4; k++) begin : g_soft_count
+    logic [SOFT_COUNT_W-1:0] base;
+
+    assign base = soft_counts_clear ? '0 : soft_count[k];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) soft_count[k] <= '0;
+      else if (soft_count_event[k] && base != '1) soft_count[k] <= base + 1'b1;
+      else soft_count[k] <= base;
+    end
+  end
+
+  // Events taken and events lost, both stopping at the top
+  assign events_base = events_clear ? '0 : ecc_events;
+  assign lost_base = lost_clear ? '0 : ecc_lost;
+  assign lost_sum = {1'b0, lost_base} + (ECC_COUNT_W + 1)'(soft_lost_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_events <= '0;
+      ecc_lost   <= '0;
+    end else begin
+      if (soft_event && events_base != '1) ecc_events <= events_base + 1'b1;
+      else ecc_events <= events_base;
+      ecc_lost <= lost_sum[ECC_COUNT_W] ? '1 : lost_sum[ECC_COUNT_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Mailbox
   // ---------------------------------------------------------------------------
 
@@ -405,6 +536,25 @@ module cpn_regs
         read_data[16+:MBX_PACKETS_W] = out_packets;
         read_data[MBX_OUT_OVERFLOW_BIT] = overflow_q;
       end
+      REG_SCRUB_STATUS: begin
+        read_data[0] = scrub_busy;
+        read_data[2:1] = scrub_last;
+        read_data[31:16] = scrub_passes;
+      end
+      REG_SCRUB_MISMATCH: begin
+        read_data[15:0] = mismatch_count;
+        read_data[16+:MACRO_W] = mismatch_first;
+      end
+      REG_SOFT_STATUS: begin
+        read_data[0] = no_spare_flag;
+        read_data[4+:MACRO_W] = no_spare_macro;
+        read_data[27:16] = no_spare_col;
+      end
+      REG_SOFT_COUNTS: begin
+        read_data = {soft_count[3], soft_count[2], soft_count[1], soft_count[0]};
+      end
+      REG_ECC_EVENTS: read_data = ecc_events;
+      REG_ECC_LOST: read_data = ecc_lost;
       default: begin
         if (offset > REG_ERR_BASE && offset <= REG_ERR_BASE + offset_t'(LAST_CAUSE)) begin
           read_data[COUNT_W-1:0] = err_count[4'(offset-REG_ERR_BASE)];
@@ -465,5 +615,15 @@ module cpn_regs
 
   assert property (@(posedge clk) disable iff (!rst_n) rb_valid |-> repair_busy)
   else $error("cpn_regs: repair-bus request outside a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ev_scrub_mismatch |-> scrub_busy)
+  else $error("cpn_regs: scrub mismatch outside a pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_scrub_mismatch && !mismatch_clear && mismatch_count != '1 |=>
+      mismatch_count == $past(
+      mismatch_count
+  ) + 1'b1)
+  else $error("cpn_regs: applied RESTORE not counted");
 
 endmodule

@@ -25,7 +25,12 @@ module cpn_repair_loader
     output logic                         repair_ready,
     output logic        [           1:0] boot_status,
     output logic                         uncorrectable,
-    output logic                         scrub_mismatch
+    input  logic        [          31:0] scrub_interval,
+    output logic                         scrub_busy,
+    output logic                         scrub_pass_end,
+    output logic                         scrub_pass_bad,
+    output logic                         scrub_restored,
+    output logic        [   MACRO_W-1:0] scrub_restored_macro
 );
 
   // Image layout
@@ -49,6 +54,7 @@ module cpn_repair_loader
   localparam int IMAGE_DEPTH = (M > 1) ? M : 2;
   localparam int IMAGE_ADDR_W = $clog2(IMAGE_DEPTH);
   localparam int LOAD_INDEX_W = MACRO_W + 1;
+  localparam bit IS_FLIGHT = CFG.build == BUILD_FLIGHT;
 
   localparam logic [1:0] BOOT_RUNNING = 2'd0;
   localparam logic [1:0] BOOT_CLEAN = 2'd1;
@@ -86,6 +92,10 @@ module cpn_repair_loader
 
   phase_e                              phase;
   logic                                started;
+  logic                                scrubbing;
+  logic                                read_start;
+  logic                                image_valid;
+  logic                                image_clean;
 
   // OTP requests
   logic             [  OTP_ADDR_W-1:0] request_addr;
@@ -132,7 +142,12 @@ module cpn_repair_loader
   logic                                crc_init;
   logic                                crc_valid;
   logic             [      WORD_W-1:0] crc_data;
+  logic                                crc_feed_init;
+  logic                                crc_feed_valid;
+  logic             [      WORD_W-1:0] crc_feed_data;
   logic             [      WORD_W-1:0] crc_value;
+  logic                                verdict;
+  logic             [      WORD_W-1:0] crc_word;
   logic                                image_bad;
 
   // Image RAM
@@ -141,6 +156,8 @@ module cpn_repair_loader
   logic             [IMAGE_ADDR_W-1:0] ram_addr;
   logic             [            63:0] ram_write_data;
   logic             [            63:0] ram_read_data;
+  logic                                scrub_ram_en;
+  logic             [IMAGE_ADDR_W-1:0] scrub_ram_addr;
 
   // LOAD stream
   logic             [LOAD_INDEX_W-1:0] read_index;
@@ -153,6 +170,10 @@ module cpn_repair_loader
   logic                                load_taken;
   logic                                loads_granted;
   logic                                last_response;
+  logic                                load_valid;
+  cpn_rb_req_t                         load_req;
+  logic                                scrub_rb_valid;
+  cpn_rb_req_t                         scrub_rb_req;
 
   // Start one cycle after the release
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,6 +196,10 @@ module cpn_repair_loader
       if (request_taken) request_addr <= request_addr + 1'b1;
       outstanding <= outstanding + RSP_COUNT_W'(request_taken) - RSP_COUNT_W'(otp_rsp_valid);
       if (otp_rsp_valid && header_left != '0) header_left <= header_left - 1'b1;
+      if (read_start) begin
+        request_addr <= '0;
+        header_left  <= 2'(HEADER_WORDS);
+      end
     end
   end
 
@@ -205,6 +230,9 @@ module cpn_repair_loader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      body_left <= BODY_W'(BODY_WORDS);
+      cw_left   <= '0;
+    end else if (read_start) begin
       body_left <= BODY_W'(BODY_WORDS);
       cw_left   <= '0;
     end else if (decoder_taken) begin
@@ -265,6 +293,9 @@ module cpn_repair_loader
     if (!rst_n) begin
       decoded_index      <= '0;
       uncorrectable_seen <= 1'b0;
+    end else if (read_start) begin
+      decoded_index      <= '0;
+      uncorrectable_seen <= 1'b0;
     end else begin
       if (decoded_valid) decoded_index <= decoded_index + 1'b1;
       if (decoded_uncorrectable) uncorrectable_seen <= 1'b1;
@@ -278,21 +309,40 @@ module cpn_repair_loader
   // Feed the constant header, then every payload word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) crc_step <= CRC_HEADER0;
+    else if (read_start) crc_step <= CRC_HEADER0;
     else if (crc_step == CRC_HEADER0) crc_step <= CRC_HEADER1;
     else if (crc_step == CRC_HEADER1) crc_step <= CRC_BODY;
   end
 
   always_comb begin
-    crc_init  = 1'b0;
-    crc_valid = decoded_payload;
-    crc_data  = decoded_data;
+    crc_feed_init  = 1'b0;
+    crc_feed_valid = decoded_payload;
+    crc_feed_data  = decoded_data;
     if (crc_step == CRC_HEADER0) begin
-      crc_init  = 1'b1;
-      crc_valid = 1'b1;
-      crc_data  = IMAGE_HEADER[63:32];
+      crc_feed_init  = 1'b1;
+      crc_feed_valid = 1'b1;
+      crc_feed_data  = IMAGE_HEADER[63:32];
     end else if (crc_step == CRC_HEADER1) begin
-      crc_valid = 1'b1;
-      crc_data  = IMAGE_HEADER[31:0];
+      crc_feed_valid = 1'b1;
+      crc_feed_data  = IMAGE_HEADER[31:0];
+    end
+  end
+
+  // Register the CRC input, so the select of the header words stays out of
+  // the CRC update; the check of the CRC word follows one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_init  <= 1'b0;
+      crc_valid <= 1'b0;
+      crc_data  <= '0;
+      verdict   <= 1'b0;
+      crc_word  <= '0;
+    end else begin
+      crc_init  <= crc_feed_init;
+      crc_valid <= crc_feed_valid;
+      crc_data  <= crc_feed_data;
+      verdict   <= decoded_crc;
+      if (decoded_crc) crc_word <= decoded_data;
     end
   end
 
@@ -306,12 +356,16 @@ module cpn_repair_loader
   );
 
   // The CRC word is the last word of the last codeword, so it carries the last verdict
-  assign image_bad = uncorrectable_seen || decoded_uncorrectable || crc_value != decoded_data;
+  assign image_bad = uncorrectable_seen || crc_value != crc_word;
 
   // Image RAM: payload writes while reading, then LOAD reads
   assign ram_write_en = decoded_payload && decoded_index[0];
-  assign ram_en = ram_write_en || read_issue;
-  assign ram_addr = read_issue ? read_index[IMAGE_ADDR_W-1:0] : decoded_index[IMAGE_ADDR_W:1];
+  assign ram_en = ram_write_en || read_issue || scrub_ram_en;
+  always_comb begin
+    ram_addr = decoded_index[IMAGE_ADDR_W:1];
+    if (read_issue) ram_addr = read_index[IMAGE_ADDR_W-1:0];
+    else if (scrub_ram_en) ram_addr = scrub_ram_addr;
+  end
   assign ram_write_data = {decoded_data, low_word};
 
   cpn_ram_1p #(
@@ -350,7 +404,7 @@ module cpn_repair_loader
       .in_valid(read_inflight),
       .in_ready(load_in_ready),
       .in_data(ram_read_data),
-      .out_valid(rb_valid),
+      .out_valid(load_valid),
       .out_ready(rb_ready),
       .out_data(load_word),
       .count(load_count)
@@ -358,14 +412,18 @@ module cpn_repair_loader
 
   // Send the LOADs in macro order
   always_comb begin
-    rb_req       = '0;
-    rb_req.op    = RB_LOAD;
-    rb_req.src   = RB_SRC_LOADER;
-    rb_req.macro = load_macro;
-    rb_req.word  = load_word;
+    load_req       = '0;
+    load_req.op    = RB_LOAD;
+    load_req.src   = RB_SRC_LOADER;
+    load_req.macro = load_macro;
+    load_req.word  = load_word;
   end
 
-  assign load_taken = rb_valid && rb_ready;
+  assign load_taken = load_valid && rb_ready;
+
+  // The boot LOADs and the scrub's requests never overlap
+  assign rb_valid = load_valid || scrub_rb_valid;
+  assign rb_req = load_valid ? load_req : scrub_rb_req;
   assign last_response = rb_rsp_valid && rb_rsp.src == RB_SRC_LOADER && rb_rsp.op == RB_LOAD &&
       rb_rsp.macro == MACRO_W'(M - 1);
 
@@ -383,14 +441,24 @@ module cpn_repair_loader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase         <= PHASE_READ;
+      scrubbing     <= 1'b0;
       repair_ready  <= 1'b0;
       boot_status   <= BOOT_RUNNING;
       uncorrectable <= 1'b0;
+      image_valid   <= 1'b0;
+      image_clean   <= 1'b0;
     end else begin
       uncorrectable <= 1'b0;
+      image_valid   <= 1'b0;
       case (phase)
         PHASE_READ: begin
-          if (decoded_crc) begin
+          if (verdict && scrubbing) begin
+            phase         <= PHASE_DONE;
+            scrubbing     <= 1'b0;
+            image_valid   <= 1'b1;
+            image_clean   <= !image_bad;
+            uncorrectable <= image_bad;
+          end else if (verdict) begin
             if (image_bad) begin
               phase         <= PHASE_DONE;
               repair_ready  <= 1'b1;
@@ -411,17 +479,63 @@ module cpn_repair_loader
             boot_status  <= BOOT_CLEAN;
           end
         end
-        default: ;
+        default: begin
+          if (read_start) begin
+            phase     <= PHASE_READ;
+            scrubbing <= 1'b1;
+          end
+        end
       endcase
     end
   end
 
-  // Scrub, RESTORE and COMMIT are flight features and not built here
-  assign scrub_mismatch = 1'b0;
+  // Periodic scrub, flight build only
+  if (IS_FLIGHT) begin : g_scrub
+    cpn_repair_scrub #(
+        .CFG(CFG)
+    ) u_scrub (
+        .clk(clk),
+        .rst_n(rst_n),
+        .repair_ready(repair_ready),
+        .interval(scrub_interval),
+        .read_start(read_start),
+        .image_valid(image_valid),
+        .image_clean(image_clean),
+        .ram_en(scrub_ram_en),
+        .ram_addr(scrub_ram_addr),
+        .ram_data(ram_read_data),
+        .rb_valid(scrub_rb_valid),
+        .rb_ready(rb_ready),
+        .rb_req(scrub_rb_req),
+        .rb_rsp_valid(rb_rsp_valid),
+        .rb_rsp(rb_rsp),
+        .busy(scrub_busy),
+        .pass_end(scrub_pass_end),
+        .pass_bad(scrub_pass_bad),
+        .restored(scrub_restored),
+        .restored_macro(scrub_restored_macro)
+    );
+  end else begin : g_no_scrub
+    assign read_start = 1'b0;
+    assign scrub_ram_en = 1'b0;
+    assign scrub_ram_addr = '0;
+    assign scrub_rb_valid = 1'b0;
+    assign scrub_rb_req = '0;
+    assign scrub_busy = 1'b0;
+    assign scrub_pass_end = 1'b0;
+    assign scrub_pass_bad = 1'b0;
+    assign scrub_restored = 1'b0;
+    assign scrub_restored_macro = '0;
+
+    // The interval, the image verdict and the READ answers are read only by the scrub
+    logic unused_scrub;
+    assign unused_scrub = ^{scrub_interval, image_valid, image_clean, rb_rsp.modified, rb_rsp.word};
+  end
 
   // Outputs and response fields the loader has no use for
   logic unused;
-  assign unused = ^{decoder_tag, decoder_first, decoder_corrected, decoder_busy, rb_rsp.status, rb_rsp.modified, rb_rsp.disagree, rb_rsp.word};
+  assign unused = ^{decoder_tag, decoder_first, decoder_corrected, decoder_busy, rb_rsp.status,
+                    rb_rsp.disagree};
 
   // Handshakes
   // Checked one edge late, because the first edge in reset is what clears the
@@ -437,7 +551,10 @@ module cpn_repair_loader
       request_addr
   ) + 1'b1)
   else $error("cpn_repair_loader: OTP address not advanced by its grant");
-  assert property (@(posedge clk) disable iff (!rst_n) !request_taken |=> $stable(request_addr))
+  assert property (@(posedge clk) disable iff (!rst_n) !request_taken && !read_start |=>
+      $stable(
+      request_addr
+  ))
   else $error("cpn_repair_loader: OTP address moved without a grant");
   assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid |-> outstanding != '0)
   else $error("cpn_repair_loader: OTP response without a request");
@@ -447,7 +564,9 @@ module cpn_repair_loader
       rb_valid && $stable(
       rb_req
   ))
-  else $error("cpn_repair_loader: LOAD withdrawn or changed");
+  else $error("cpn_repair_loader: request withdrawn or changed");
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && scrub_rb_valid))
+  else $error("cpn_repair_loader: LOAD met a scrub request");
 
   // Framing and buffers
   assert property (@(posedge clk) disable iff (!rst_n) rsp_out_valid |->
@@ -458,13 +577,19 @@ module cpn_repair_loader
   else $error("cpn_repair_loader: decoded word past the CRC word");
   assert property (@(posedge clk) disable iff (!rst_n) decoded_valid |-> crc_step == CRC_BODY)
   else $error("cpn_repair_loader: decoded word met the header feed");
+  assert property (@(posedge clk) disable iff (!rst_n) read_start |->
+      phase == PHASE_DONE && outstanding == '0 && rsp_count == '0 && !decoder_busy)
+  else $error("cpn_repair_loader: scrub read started before the last one ended");
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_ram_en |->
+      phase == PHASE_DONE && !ram_write_en && !read_issue)
+  else $error("cpn_repair_loader: scrub read of the image RAM met a load");
   assert property (@(posedge clk) disable iff (!rst_n) read_inflight |-> load_in_ready)
   else $error("cpn_repair_loader: LOAD buffer overflow");
   assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> !ram_write_en)
   else $error("cpn_repair_loader: image RAM read met a write");
 
   // Invariants
-  assert property (@(posedge clk) disable iff (!rst_n) rb_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |->
       phase inside {PHASE_APPLY, PHASE_WAIT} && !uncorrectable_seen)
   else $error("cpn_repair_loader: LOAD without a clean image");
   assert property (@(posedge clk) disable iff (!rst_n) repair_ready |=> repair_ready)
@@ -472,9 +597,9 @@ module cpn_repair_loader
   assert property (@(posedge clk) disable iff (!rst_n) repair_ready == (boot_status != BOOT_RUNNING))
   else $error("cpn_repair_loader: boot status out of step with repair_ready");
   assert property (@(posedge clk) disable iff (!rst_n) uncorrectable |->
-      boot_status == BOOT_BAD && $rose(
+      (boot_status == BOOT_BAD && $rose(
       repair_ready
-  ))
+  )) || (image_valid && !image_clean))
   else $error("cpn_repair_loader: uncorrectable event without a bad image");
   assert property (@(posedge clk) disable iff (!rst_n) boot_status != 2'd3)
   else $error("cpn_repair_loader: undefined boot status");

@@ -62,11 +62,8 @@ module cpn_core
   cpn_dest_e                         ctrl_route;
   cpn_src_e                          net_owner;
   logic                              abort_ctrl;
-  // Scrub and soft repair settings are used only in the flight build
-  // verilator lint_off UNUSEDSIGNAL
   logic           [            31:0] scrub_interval;
   logic           [             7:0] soft_threshold;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Mailbox
   logic                              mbx_valid;
@@ -166,16 +163,33 @@ module cpn_core
   logic           [ MAX_ENGINES-1:0] mbist_busy;
 
   // Correctable-error events for soft repair, taken only in the flight build
-  // verilator lint_off UNUSEDSIGNAL
   logic                              ecc_phys_valid        [           M];
   logic           [            15:0] ecc_phys_col          [           M];
+  logic                              ecc_phys_ready        [           M];
+  logic                              ecc_lost_event        [           M];
+  // The wrappers' own loss counts are for testbenches
+  // verilator lint_off UNUSEDSIGNAL
   logic           [             7:0] ecc_lost              [           M];
   // verilator lint_on UNUSEDSIGNAL
 
-  // Loader
+  // Loader and scrub
   logic                              loader_uncorrectable;
-  logic                              loader_scrub_mismatch;
   logic           [             1:0] boot_status;
+  logic                              scrub_busy;
+  logic                              scrub_pass_end;
+  logic                              scrub_pass_bad;
+  logic                              scrub_restored;
+  logic           [       MACRO_W-1:0] scrub_restored_macro;
+
+  // Soft repair
+  logic                              soft_event;
+  logic                              soft_dropped;
+  logic           [         MACRO_W:0] soft_lost_count;
+  logic                              soft_added;
+  logic                              soft_already;
+  logic                              soft_no_spare;
+  logic           [       MACRO_W-1:0] soft_macro;
+  logic           [            11:0] soft_col;
 
   // Scan ports at full channel width
   logic           [MAX_CHANNELS-1:0] net_scan_in           [           N];
@@ -206,9 +220,21 @@ module cpn_core
       .expected_seq_mbx(expected_mailbox),
       .err_pulse(err_pulse),
       .mbx_overflow(mbx_overflow),
-      .ev_unrepairable(mbist_unrepairable),
+      .ev_unrepairable(mbist_unrepairable || soft_no_spare),
       .ev_uncorrectable(pkt_uncorrectable || loader_uncorrectable),
-      .ev_scrub_mismatch(loader_scrub_mismatch),
+      .ev_scrub_mismatch(scrub_restored),
+      .scrub_busy(scrub_busy),
+      .scrub_pass_end(scrub_pass_end),
+      .scrub_pass_bad(scrub_pass_bad),
+      .scrub_restored_macro(scrub_restored_macro),
+      .soft_event(soft_event),
+      .soft_dropped(soft_dropped),
+      .soft_lost_count(soft_lost_count),
+      .soft_added(soft_added),
+      .soft_already(soft_already),
+      .soft_no_spare(soft_no_spare),
+      .soft_macro(soft_macro),
+      .soft_col(soft_col),
       .irq_unrepairable(irq_unrepairable),
       .irq_uncorrectable(irq_uncorrectable),
       .irq_scrub_mismatch(irq_scrub_mismatch),
@@ -467,12 +493,63 @@ module cpn_core
       .repair_ready(repair_ready),
       .boot_status(boot_status),
       .uncorrectable(loader_uncorrectable),
-      .scrub_mismatch(loader_scrub_mismatch)
+      .scrub_interval(scrub_interval),
+      .scrub_busy(scrub_busy),
+      .scrub_pass_end(scrub_pass_end),
+      .scrub_pass_bad(scrub_pass_bad),
+      .scrub_restored(scrub_restored),
+      .scrub_restored_macro(scrub_restored_macro)
   );
 
-  // Soft repair is built only in the flight build
-  assign rb_src_valid[RB_SRC_SOFT] = 1'b0;
-  assign rb_src_req[RB_SRC_SOFT]   = '0;
+  // Soft repair, flight build only
+  if (CFG.build == BUILD_FLIGHT) begin : g_soft
+    cpn_soft_repair #(
+        .CFG(CFG)
+    ) u_soft_repair (
+        .clk(clk),
+        .rst_n(rst_n),
+        .threshold(soft_threshold),
+        .clear(scrub_pass_end),
+        .ecc_valid(ecc_phys_valid),
+        .ecc_col(ecc_phys_col),
+        .ecc_ready(ecc_phys_ready),
+        .ecc_lost(ecc_lost_event),
+        .rb_valid(rb_src_valid[RB_SRC_SOFT]),
+        .rb_ready(rb_src_ready[RB_SRC_SOFT]),
+        .rb_req(rb_src_req[RB_SRC_SOFT]),
+        .rb_rsp_valid(rb_rsp_valid),
+        .rb_rsp(rb_rsp),
+        .event_taken(soft_event),
+        .event_dropped(soft_dropped),
+        .lost_count(soft_lost_count),
+        .answer_ok(soft_added),
+        .answer_already(soft_already),
+        .answer_no_spare(soft_no_spare),
+        .answer_macro(soft_macro),
+        .answer_col(soft_col)
+    );
+  end else begin : g_no_soft
+    assign rb_src_valid[RB_SRC_SOFT] = 1'b0;
+    assign rb_src_req[RB_SRC_SOFT] = '0;
+    assign soft_event = 1'b0;
+    assign soft_dropped = 1'b0;
+    assign soft_lost_count = '0;
+    assign soft_added = 1'b0;
+    assign soft_already = 1'b0;
+    assign soft_no_spare = 1'b0;
+    assign soft_macro = '0;
+    assign soft_col = '0;
+
+    // Nothing takes the events in the ground build
+    logic unused_soft;
+    assign unused_soft = ^{soft_threshold, rb_src_ready[RB_SRC_SOFT]};
+
+    for (genvar macro = 0; macro < M; macro++) begin : g_ecc_idle
+      logic unused_ecc;
+      assign ecc_phys_ready[macro] = 1'b0;
+      assign unused_ecc = ^{ecc_phys_valid[macro], ecc_phys_col[macro], ecc_lost_event[macro]};
+    end
+  end
 
   // MBIST
   cpn_mbist #(
@@ -532,8 +609,9 @@ module cpn_core
         .repair_word(repair_word[macro]),
         .ecc_phys_valid(ecc_phys_valid[macro]),
         .ecc_phys_col(ecc_phys_col[macro]),
-        .ecc_phys_ready(1'b0),
-        .ecc_lost(ecc_lost[macro])
+        .ecc_phys_ready(ecc_phys_ready[macro]),
+        .ecc_lost(ecc_lost[macro]),
+        .ecc_lost_event(ecc_lost_event[macro])
     );
 
     // Check the repair bus routing

@@ -161,6 +161,24 @@ def main():
     image, _ = build_image(8, altered, crc_payload=payload)
     write_case(args.out, "crc_mismatch_8", image, {}, [0] * 8)
 
+    # Errors for a scrub pass over the clean images: more than t symbol errors
+    # in the parity of one codeword, so only the RS flag rejects the image
+    for macros in (8, 512):
+        image = [int(line, 16) for line in open(args.out / f"clean_{macros}_otp.hex")]
+        body_start = HEADER_WORDS
+        body_words = 2 * macros + 1
+        spans = []
+        for start in range(0, body_words, DATA_WORDS):
+            words_here = min(DATA_WORDS, body_words - start) + PARITY_WORDS
+            spans.append((body_start, words_here))
+            body_start += words_here
+        errors = {}
+        symbol_errors(rng, errors, spans[-1], T + 3, parity_only=True)
+        with open(args.out / f"clean_{macros}_scrub_errors.txt", "w") as handle:
+            handle.writelines(f"{a:03x} {m:08x}\n" for a, m in sorted(errors.items()))
+        print(f"  clean_{macros}_scrub_errors: {len(errors)} words with errors in the last codeword")
+        assert len(image) == body_start
+
     # Clean image for the reset cases
     words = random_repair_words(rng, 512)
     image, _ = build_image(512, payload_of(words))

@@ -1,4 +1,4 @@
-// Repair loader testbench
+// Repair loader and scrub testbench
 
 `timescale 1ns / 1ps
 
@@ -7,12 +7,14 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module tb_loader #(
-    parameter int NUM = 8
+    parameter int NUM = 8,
+    parameter bit FLIGHT = 1'b0
 );
   import cpn_pkg::*;
 
   function automatic cpn_cfg_t make_cfg();
     cpn_cfg_t cfg = CPN_CFG_DEFAULT;
+    cfg.build = FLIGHT ? BUILD_FLIGHT : BUILD_GROUND;
     cfg.num_macros = NUM;
     return cfg;
   endfunction
@@ -21,7 +23,11 @@ module tb_loader #(
   localparam int OTP_WORDS = 2048;
   localparam int OTP_RATE = 4;
   localparam int BOOT_LIMIT = 6000;
+  localparam int PASS_LIMIT = 6500;
+  localparam int CONTENDED_PASS_LIMIT = 12800;
+  localparam int GRANT_WAIT_LIMIT = 4;
   localparam int WATCHDOG = 20000;
+  localparam int PASS_WATCHDOG = 40000;
   localparam logic [63:0] PROBE_WORD = 64'h0000_0000_0001_2345;
 
   logic clk;
@@ -35,11 +41,19 @@ module tb_loader #(
   string image_dir;
   bit expect_clean;
   bit measure;
+  bit measure_scrub;
   int latency;
   bit random_timing;
   int reset_read_at;
   bit reset_apply;
   int seed;
+  int passes_wanted;
+  int interval;
+  bit corrupt_all;
+  bit modify_some;
+  bit scrub_bad_first;
+  bit contend;
+  bit reset_in_pass;
 
   // DUT and bus signals
   logic otp_req_valid;
@@ -55,7 +69,12 @@ module tb_loader #(
   logic repair_ready;
   logic [1:0] boot_status;
   logic uncorrectable;
-  logic scrub_mismatch;
+  logic [31:0] scrub_interval;
+  logic scrub_busy;
+  logic scrub_pass_end;
+  logic scrub_pass_bad;
+  logic scrub_restored;
+  logic [MACRO_W-1:0] scrub_restored_macro;
   logic wrap_req_valid[NUM];
   cpn_rb_req_t wrap_req[NUM];
   logic wrap_rsp_valid[NUM];
@@ -79,7 +98,12 @@ module tb_loader #(
       .repair_ready(repair_ready),
       .boot_status(boot_status),
       .uncorrectable(uncorrectable),
-      .scrub_mismatch(scrub_mismatch)
+      .scrub_interval(scrub_interval),
+      .scrub_busy(scrub_busy),
+      .scrub_pass_end(scrub_pass_end),
+      .scrub_pass_bad(scrub_pass_bad),
+      .scrub_restored(scrub_restored),
+      .scrub_restored_macro(scrub_restored_macro)
   );
 
   cpn_repair_bus #(
@@ -99,35 +123,74 @@ module tb_loader #(
       .wrap_rsp(wrap_rsp)
   );
 
-  // Wrappers that keep their word and answer one cycle later
+  // Wrappers with the word, the modified flag and a COMMIT count
   cpn_repair_word_t stored[NUM];
+  logic modified[NUM];
+  int commits[NUM];
+  int corrupt_request;
+  int corrupt_done;
+  logic [63:0] corrupt_mask[NUM];
 
   for (genvar m = 0; m < NUM; m++) begin : g_wrap
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         stored[m] <= '0;
+        modified[m] <= 1'b0;
+        commits[m] <= 0;
         wrap_rsp_valid[m] <= 1'b0;
         wrap_rsp[m] <= '0;
       end else begin
+        cpn_repair_word_t word_after;
+        logic modified_after;
+        word_after = stored[m];
+        modified_after = modified[m];
+        if (corrupt_request != corrupt_done) word_after = word_after ^ corrupt_mask[m];
+        if (wrap_req_valid[m]) begin
+          case (wrap_req[m].op)
+            RB_LOAD: begin
+              word_after = wrap_req[m].word;
+              modified_after = 1'b0;
+            end
+            RB_WRITE: begin
+              word_after = wrap_req[m].word;
+              modified_after = 1'b1;
+            end
+            RB_RESTORE: begin
+              if (!modified_after) word_after = wrap_req[m].word;
+            end
+            RB_COMMIT: commits[m] <= commits[m] + 1;
+            default: ;
+          endcase
+        end
+        stored[m] <= word_after;
+        modified[m] <= modified_after;
         wrap_rsp_valid[m] <= wrap_req_valid[m];
         wrap_rsp[m] <= '0;
         if (wrap_req_valid[m]) begin
-          if (wrap_req[m].op inside {RB_LOAD, RB_WRITE}) stored[m] <= wrap_req[m].word;
           wrap_rsp[m].src <= wrap_req[m].src;
           wrap_rsp[m].op <= wrap_req[m].op;
           wrap_rsp[m].macro <= wrap_req[m].macro;
           wrap_rsp[m].status <= RB_OK;
-          wrap_rsp[m].word <= wrap_req[m].op inside {RB_LOAD, RB_WRITE} ?
-              wrap_req[m].word : stored[m];
+          wrap_rsp[m].modified <= modified_after;
+          wrap_rsp[m].word <= word_after;
         end
       end
     end
   end
 
-  logic probe_pending;
-  int   probe_grant_cycle;
+  always @(posedge clk) begin
+    if (corrupt_request != corrupt_done) corrupt_done <= corrupt_request;
+  end
 
-  // A REPAIR write waiting from the release on; it must follow the boot load
+  // Other sources: one early REPAIR write, later WRITEs of chosen macros, and
+  // READs in every cycle while contending
+  logic probe_pending;
+  int probe_grant_cycle;
+  int write_macro;
+  logic write_pending;
+  int wait_start[RB_SOURCES];
+  int longest_wait;
+
   always_comb begin
     for (int s = 0; s < RB_SOURCES; s++) begin
       if (s != int'(RB_SRC_LOADER)) begin
@@ -135,15 +198,26 @@ module tb_loader #(
         src_req[s]   = '0;
       end
     end
-    src_valid[RB_SRC_PACKET]    = probe_pending;
+    src_valid[RB_SRC_PACKET]    = probe_pending || write_pending;
     src_req[RB_SRC_PACKET].op   = RB_WRITE;
     src_req[RB_SRC_PACKET].src  = RB_SRC_PACKET;
-    src_req[RB_SRC_PACKET].word = PROBE_WORD;
+    src_req[RB_SRC_PACKET].macro = probe_pending ? '0 : MACRO_W'(write_macro);
+    src_req[RB_SRC_PACKET].word = probe_pending ? PROBE_WORD : ~PROBE_WORD;
+    if (contend && repair_ready) begin
+      for (int s = int'(RB_SRC_PACKET); s < RB_SOURCES; s++) begin
+        src_valid[s] = 1'b1;
+        src_req[s].op = RB_READ;
+        src_req[s].src = cpn_rb_src_e'(s);
+        src_req[s].macro = MACRO_W'(s);
+      end
+    end
   end
 
   // OTP model: one request every four cycles, answers in order
   logic [31:0] otp_image[OTP_WORDS];
   logic [31:0] otp_errors[OTP_WORDS];
+  logic [31:0] scrub_errors[OTP_WORDS];
+  bit use_scrub_errors;
   int cooldown;
   int otp_due[$];
   logic [31:0] otp_data[$];
@@ -163,13 +237,15 @@ module tb_loader #(
     end else begin
       int extra;
       int due;
+      logic [31:0] flips;
       extra = random_timing ? $urandom_range(0, 3) : 0;
       if (otp_req_valid && otp_req_ready) begin
         due = cycle + (random_timing ? $urandom_range(1, 20) : latency);
         if (due <= last_due) due = last_due + 1;
         last_due <= due;
         otp_due.push_back(due);
-        otp_data.push_back(otp_image[otp_req_addr] ^ otp_errors[otp_req_addr]);
+        flips = use_scrub_errors ? scrub_errors[otp_req_addr] : otp_errors[otp_req_addr];
+        otp_data.push_back(otp_image[otp_req_addr] ^ flips);
         cooldown <= OTP_RATE - 1 + extra;
       end else if (cooldown != 0) begin
         cooldown <= cooldown - 1;
@@ -183,13 +259,30 @@ module tb_loader #(
     end
   end
 
-  // Scoreboard
+  // Scoreboard of the boot load
   logic [63:0] expected[NUM];
   int next_macro;
   int pulses;
   int errors;
   int ready_cycle;
   int load_started;
+
+  // Scoreboard of the scrub passes
+  int pass_count;
+  int pass_start;
+  int pass_end_cycle;
+  int first_request;
+  int next_read;
+  int next_commit;
+  int reads_answered;
+  bit restore_due[NUM];
+  int restores_granted;
+  int restored_pulses;
+  int first_restored;
+  int longest_pass;
+  int scrub_requests;
+  bit pass_image_bad;
+  bit in_pass;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -200,9 +293,20 @@ module tb_loader #(
       load_started <= -1;
       probe_pending <= 1'b0;
       probe_grant_cycle <= -1;
+      write_pending <= 1'b0;
+      pass_start <= -1;
+      pass_end_cycle <= -1;
+      first_request <= -1;
+      next_read <= 0;
+      next_commit <= 0;
+      reads_answered <= 0;
+      restores_granted <= 0;
+      in_pass <= 1'b0;
+      for (int m = 0; m < NUM; m++) restore_due[m] <= 1'b0;
+      for (int s = 0; s < RB_SOURCES; s++) wait_start[s] <= -1;
     end else begin
       cycle <= cycle + 1;
-      if (cycle == 0) probe_pending <= 1'b1;
+      if (cycle == 0 && passes_wanted == 0) probe_pending <= 1'b1;
       if (probe_pending && src_ready[RB_SRC_PACKET]) begin
         probe_pending <= 1'b0;
         probe_grant_cycle <= cycle;
@@ -210,48 +314,183 @@ module tb_loader #(
           $display("ERROR %s: REPAIR write granted before repair_ready", case_name);
           errors++;
         end
+      end else if (write_pending && src_ready[RB_SRC_PACKET]) begin
+        write_pending <= 1'b0;
       end
-      if (src_valid[RB_SRC_LOADER] && src_ready[RB_SRC_LOADER]) begin
+
+      // Longest wait of any other source for its grant
+      for (int s = 1; s < RB_SOURCES; s++) begin
+        if (src_valid[s] && repair_ready) begin
+          int started_at;
+          started_at = (wait_start[s] < 0) ? cycle : wait_start[s];
+          if (cycle - started_at > longest_wait) longest_wait = cycle - started_at;
+          wait_start[s] <= src_ready[s] ? -1 : started_at;
+        end else begin
+          wait_start[s] <= -1;
+        end
+      end
+
+      // Boot LOADs
+      if (src_valid[RB_SRC_LOADER] && src_ready[RB_SRC_LOADER] &&
+          src_req[RB_SRC_LOADER].op == RB_LOAD) begin
         cpn_rb_req_t request;
         request = src_req[RB_SRC_LOADER];
         if (load_started < 0) load_started <= cycle;
         if (!expect_clean) begin
           $display("ERROR %s: LOAD of macro %0d from a bad image", case_name, request.macro);
           errors++;
-        end else if (request.op != RB_LOAD || request.src != RB_SRC_LOADER ||
-                     int'(request.macro) != next_macro ||
-                     request.word != expected[next_macro]) begin
-          $display("ERROR %s: LOAD %0d op %0d macro %0d word %016x, expected macro %0d word %016x",
-                   case_name, next_macro, request.op, request.macro, request.word, next_macro,
+        end else if (request.src != RB_SRC_LOADER || int'(request.macro) != next_macro ||
+                     request.word != expected[next_macro] || repair_ready) begin
+          $display("ERROR %s: LOAD %0d macro %0d word %016x, expected macro %0d word %016x",
+                   case_name, next_macro, request.macro, request.word, next_macro,
                    expected[next_macro]);
           errors++;
         end
         next_macro <= next_macro + 1;
       end
       if (uncorrectable) pulses <= pulses + 1;
-      if (scrub_mismatch) begin
-        $display("ERROR %s: scrub_mismatch raised", case_name);
+      if (repair_ready && ready_cycle < 0) ready_cycle <= cycle;
+
+      // Pass start, interval and the first OTP request
+      if (scrub_busy && !in_pass) begin
+        int reference;
+        in_pass <= 1'b1;
+        pass_start <= cycle;
+        first_request <= -1;
+        next_read <= 0;
+        next_commit <= 0;
+        reads_answered <= 0;
+        restores_granted <= 0;
+        pass_image_bad <= use_scrub_errors;
+        reference = (pass_end_cycle >= 0) ? pass_end_cycle : ready_cycle;
+        if (!FLIGHT) begin
+          $display("ERROR %s: scrub pass started in the ground build", case_name);
+          errors++;
+        end else if (cycle - reference != interval + 1) begin
+          $display("ERROR %s: pass started %0d cycles after the last end, interval %0d",
+                   case_name, cycle - reference, interval);
+          errors++;
+        end
+      end
+      if (in_pass && first_request < 0 && otp_req_valid) begin
+        first_request <= cycle;
+        if (cycle != pass_start + 1 || otp_req_addr != '0) begin
+          $display("ERROR %s: first OTP request of the pass at %0d, pass started at %0d",
+                   case_name, cycle, pass_start);
+          errors++;
+        end
+      end
+      if (otp_req_valid && repair_ready && !scrub_busy) begin
+        $display("ERROR %s: OTP request outside a pass at cycle %0d", case_name, cycle);
         errors++;
       end
-      if (repair_ready && ready_cycle < 0) ready_cycle <= cycle;
+
+      // Scrub requests, checked in pass order
+      if (src_valid[RB_SRC_LOADER] && src_req[RB_SRC_LOADER].op != RB_LOAD) begin
+        if (!scrub_busy) begin
+          $display("ERROR %s: scrub request outside a pass", case_name);
+          errors++;
+        end
+      end
+      if (src_valid[RB_SRC_LOADER] && src_ready[RB_SRC_LOADER] &&
+          src_req[RB_SRC_LOADER].op != RB_LOAD) begin
+        cpn_rb_req_t request;
+        int macro;
+        request = src_req[RB_SRC_LOADER];
+        macro = int'(request.macro);
+        scrub_requests++;
+        case (request.op)
+          RB_READ: begin
+            if (pass_image_bad || macro != next_read) begin
+              $display("ERROR %s: READ of macro %0d, expected %0d", case_name, macro, next_read);
+              errors++;
+            end
+            next_read <= next_read + 1;
+          end
+          RB_RESTORE: begin
+            if (macro >= NUM || !restore_due[macro] || request.word != expected[macro]) begin
+              $display("ERROR %s: RESTORE of macro %0d not due or with word %016x", case_name,
+                       macro, request.word);
+              errors++;
+            end else begin
+              restore_due[macro] <= 1'b0;
+            end
+            restores_granted <= restores_granted + 1;
+          end
+          RB_COMMIT: begin
+            bit restores_open;
+            restores_open = 1'b0;
+            for (int m = 0; m < NUM; m++) restores_open |= restore_due[m];
+            if (macro != next_commit || restores_open ||
+                (!pass_image_bad && reads_answered != NUM)) begin
+              $display("ERROR %s: COMMIT of macro %0d early or out of order", case_name, macro);
+              errors++;
+            end
+            next_commit <= next_commit + 1;
+          end
+          default: begin
+            $display("ERROR %s: scrub sent operation %0d", case_name, request.op);
+            errors++;
+          end
+        endcase
+      end
+
+      // A READ answer with modified clear and a wrong word must lead to a RESTORE
+      if (rb_rsp_valid && rb_rsp.src == RB_SRC_LOADER && rb_rsp.op == RB_READ) begin
+        reads_answered <= reads_answered + 1;
+        if (!rb_rsp.modified && rb_rsp.word != expected[rb_rsp.macro]) begin
+          restore_due[rb_rsp.macro] <= 1'b1;
+        end
+      end
+      if (scrub_restored) begin
+        if (restored_pulses == 0) first_restored = int'(scrub_restored_macro);
+        restored_pulses++;
+      end
+
+      // Pass end
+      if (scrub_pass_end) begin
+        in_pass <= 1'b0;
+        pass_count++;
+        pass_end_cycle <= cycle;
+        if (cycle - pass_start > longest_pass) longest_pass = cycle - pass_start;
+        $display("  %s: pass %0d from cycle %0d to %0d, %0s image, %0d restores", case_name,
+                 pass_count, pass_start, cycle, scrub_pass_bad ? "bad" : "clean",
+                 restores_granted);
+        if (scrub_pass_bad != pass_image_bad || next_commit != NUM ||
+            (!pass_image_bad && next_read != NUM)) begin
+          $display("ERROR %s: pass ended with bad %0d, %0d READs and %0d COMMITs", case_name,
+                   scrub_pass_bad, next_read, next_commit);
+          errors++;
+        end
+        for (int m = 0; m < NUM; m++) begin
+          if (commits[m] != pass_count) begin
+            $display("ERROR %s: macro %0d has %0d COMMITs after %0d passes", case_name, m,
+                     commits[m], pass_count);
+            errors++;
+          end
+        end
+      end
     end
   end
 
   // Load the image and the injected errors
-  task automatic read_files();
+  task automatic read_errors(string name, ref logic [31:0] table_out[OTP_WORDS]);
     int handle;
     int address;
     logic [31:0] mask;
-    for (int a = 0; a < OTP_WORDS; a++) begin
-      otp_image[a]  = '0;
-      otp_errors[a] = '0;
-    end
+    for (int a = 0; a < OTP_WORDS; a++) table_out[a] = '0;
+    handle = $fopen({image_dir, "/", name}, "r");
+    if (handle == 0) $fatal(1, "cannot open %s", name);
+    while ($fscanf(handle, "%h %h", address, mask) == 2) table_out[address] = mask;
+    $fclose(handle);
+  endtask
+
+  task automatic read_files();
+    for (int a = 0; a < OTP_WORDS; a++) otp_image[a] = '0;
     $readmemh({image_dir, "/", image_name, "_otp.hex"}, otp_image);
     $readmemh({image_dir, "/", image_name, "_words.hex"}, expected);
-    handle = $fopen({image_dir, "/", image_name, "_errors.txt"}, "r");
-    if (handle == 0) $fatal(1, "cannot open the error file of %s", image_name);
-    while ($fscanf(handle, "%h %h", address, mask) == 2) otp_errors[address] = mask;
-    $fclose(handle);
+    read_errors({image_name, "_errors.txt"}, otp_errors);
+    if (scrub_bad_first) read_errors({image_name, "_scrub_errors.txt"}, scrub_errors);
   endtask
 
   task automatic apply_reset(int cycles);
@@ -323,9 +562,126 @@ module tb_loader #(
       $display("ERROR %s: LOADs after repair_ready", case_name);
       errors++;
     end
-    if (probe_grant_cycle < ready_cycle || stored[0] != PROBE_WORD) begin
+    if (passes_wanted == 0 && (probe_grant_cycle < ready_cycle || stored[0] != PROBE_WORD)) begin
       $display("ERROR %s: REPAIR write granted at %0d (ready at %0d), macro 0 holds %016x",
                case_name, probe_grant_cycle, ready_cycle, stored[0]);
+      errors++;
+    end
+  endtask
+
+  // Wait for the end of the next pass
+  task automatic wait_pass(output bit timed_out);
+    int waited;
+    int passes_before;
+    passes_before = pass_count;
+    waited = 0;
+    timed_out = 1'b0;
+    while (pass_count == passes_before) begin
+      @(posedge clk);
+      waited++;
+      if (waited > PASS_WATCHDOG) begin
+        timed_out = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // Change macro words behind the loader's back, or write some of them
+  task automatic disturb(output int changed, output bit changed_macro[NUM]);
+    changed = 0;
+    for (int m = 0; m < NUM; m++) begin
+      changed_macro[m] = 1'b0;
+      corrupt_mask[m] = '0;
+      if (!modified[m] && (corrupt_all || m % 3 != 1)) begin
+        corrupt_mask[m] = {$urandom(), $urandom()} | 64'h1;
+        changed_macro[m] = 1'b1;
+        changed++;
+      end
+    end
+    @(negedge clk);
+    corrupt_request++;
+    @(negedge clk);
+    if (modify_some) begin
+      for (int m = 1; m < NUM; m += 2) begin
+        write_macro = m;
+        write_pending = 1'b1;
+        while (write_pending) @(negedge clk);
+        if (changed_macro[m]) changed--;
+        changed_macro[m] = 1'b0;
+      end
+    end
+  endtask
+
+  // Run the scrub passes of a flight case
+  task automatic run_scrub();
+    bit timed_out;
+    int changed;
+    bit changed_macro[NUM];
+    int restores_before;
+    int wrong;
+    for (int pass = 0; pass < passes_wanted; pass++) begin
+      disturb(changed, changed_macro);
+      restores_before = restored_pulses;
+      if (reset_in_pass && pass == 0) begin
+        while (next_read < NUM / 2) @(negedge clk);
+        $display("  %s: reset at cycle %0d in a scrub pass", case_name, cycle);
+        pass_count = 0;
+        restored_pulses = 0;
+        scrub_interval = 0;
+        apply_reset(3);
+        wait_ready(timed_out);
+        check_outcome();
+        return;
+      end
+      wait_pass(timed_out);
+      use_scrub_errors = 1'b0;
+      if (timed_out) begin
+        $display("ERROR %s: no pass ended within %0d cycles", case_name, PASS_WATCHDOG);
+        errors++;
+        return;
+      end
+      if (scrub_bad_first && pass == 0) begin
+        if (restored_pulses != restores_before || pulses != 1) begin
+          $display("ERROR %s: bad scrub image restored %0d macros, %0d uncorrectable pulses",
+                   case_name, restored_pulses - restores_before, pulses);
+          errors++;
+        end
+        continue;
+      end
+      if (restored_pulses - restores_before != changed) begin
+        $display("ERROR %s: %0d restores in pass %0d, expected %0d", case_name,
+                 restored_pulses - restores_before, pass + 1, changed);
+        errors++;
+      end
+      wrong = 0;
+      for (int m = 0; m < NUM; m++) begin
+        if (!modified[m] && stored[m] != expected[m]) wrong++;
+        if (modified[m] && stored[m] != ((m == 0) ? PROBE_WORD : ~PROBE_WORD)) wrong++;
+      end
+      if (wrong != 0) begin
+        $display("ERROR %s: %0d repair words wrong after pass %0d", case_name, wrong, pass + 1);
+        errors++;
+      end
+    end
+    if (restored_pulses != 0 && first_restored != 0) begin
+      $display("ERROR %s: first restored macro %0d", case_name, first_restored);
+      errors++;
+    end
+    if (measure_scrub) begin
+      $display("Scrub pass: %0d cycles for %0d macros, every macro restored (specification <= %0d)",
+               longest_pass, NUM, contend ? CONTENDED_PASS_LIMIT : PASS_LIMIT);
+      if (longest_pass > (contend ? CONTENDED_PASS_LIMIT : PASS_LIMIT)) begin
+        $display("ERROR %s: scrub pass over its limit", case_name);
+        errors++;
+      end
+    end
+    if (contend) begin
+      $display("  %s: longest wait of another source for its grant %0d cycles", case_name,
+               longest_wait);
+    end
+    if (longest_wait > GRANT_WAIT_LIMIT) begin
+      $display("ERROR %s: another source waited %0d cycles for its grant", case_name,
+               longest_wait);
       errors++;
     end
   endtask
@@ -339,13 +695,34 @@ module tb_loader #(
     if (!$value$plusargs("dir=%s", image_dir)) image_dir = ".";
     expect_clean = !$test$plusargs("bad");
     measure = $test$plusargs("measure");
+    measure_scrub = $test$plusargs("scrub_measure");
     random_timing = $test$plusargs("random_timing");
     reset_apply = $test$plusargs("reset_apply");
     if (!$value$plusargs("latency=%d", latency)) latency = 4;
     if (!$value$plusargs("reset_read=%d", reset_read_at)) reset_read_at = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("passes=%d", passes_wanted)) passes_wanted = 0;
+    if (!$value$plusargs("interval=%d", interval)) interval = 100;
+    corrupt_all = $test$plusargs("corrupt_all");
+    modify_some = $test$plusargs("modify_some");
+    scrub_bad_first = $test$plusargs("scrub_bad_first");
+    contend = $test$plusargs("contend");
+    reset_in_pass = $test$plusargs("reset_in_pass");
     void'($urandom(seed));
     errors = 0;
+    corrupt_request = 0;
+    corrupt_done = 0;
+    pass_count = 0;
+    restored_pulses = 0;
+    longest_pass = 0;
+    longest_wait = 0;
+    scrub_requests = 0;
+    use_scrub_errors = 1'b0;
+    write_macro = 0;
+
+    // The interval counts from the end of the boot load. The ground build
+    // ignores it, so it is set there too.
+    scrub_interval = (passes_wanted > 0) ? interval : (FLIGHT ? 0 : 7);
 
     // Assert the reset by an edge, before the first clock
     rst_n  = 1'b1;
@@ -353,8 +730,8 @@ module tb_loader #(
     read_files();
     outcome = expect_clean ? "clean" : "bad";
     timing  = random_timing ? "random" : $sformatf("%0d", latency);
-    $display("Case %s: %0d macros, %s image expected, OTP latency %s", case_name, NUM, outcome,
-             timing);
+    $display("Case %s: %0d macros, %s build, %s image expected, OTP latency %s, %0d passes",
+             case_name, NUM, FLIGHT ? "flight" : "ground", outcome, timing, passes_wanted);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -380,11 +757,24 @@ module tb_loader #(
     end
 
     wait_ready(timed_out);
+
+    // The OTP goes bad after the boot load, before the first pass reads it
+    if (scrub_bad_first) use_scrub_errors = 1'b1;
     if (timed_out) begin
       $display("ERROR %s: repair_ready not high after %0d cycles", case_name, WATCHDOG);
       errors++;
     end else begin
       check_outcome();
+      if (passes_wanted > 0) run_scrub();
+    end
+
+    // Nothing of the scrub may move in the ground build
+    if (!FLIGHT) begin
+      repeat (200) @(posedge clk);
+      if (scrub_requests != 0 || pass_count != 0 || restored_pulses != 0) begin
+        $display("ERROR %s: scrub activity in the ground build", case_name);
+        errors++;
+      end
     end
 
     if (errors == 0) $display("PASS %s", case_name);
