@@ -540,9 +540,13 @@ CPN_TEST(flight_software) {
     h.check(word == words[m], "macro %d reads %016llx through REPAIR_SEL, REPAIR wrote %016llx", m,
             static_cast<unsigned long long>(word), static_cast<unsigned long long>(words[m]));
   }
-  h.reg_write(0x20 * 4, 0x1FF);
-  uint32_t flags = h.reg_read(0x21 * 4);
-  h.check((flags & 1) && ((flags >> 4) & 3) == 3, "REPAIR_FLAGS %08x for macro 511", flags);
+  if (h.cfg().num_macros < 512) {
+    const uint32_t missing = static_cast<uint32_t>(h.cfg().num_macros);
+    h.reg_write(0x20 * 4, missing);
+    uint32_t flags = h.reg_read(0x21 * 4);
+    h.check((flags & 1) && ((flags >> 4) & 3) == 3, "REPAIR_FLAGS %08x for macro %u", flags,
+            missing);
+  }
 
   h.info("CONTROL through the mailbox, answered in the mailbox");
   Packet packet;
