@@ -32,7 +32,9 @@ rtl/mem/cpn_mem_bist_port.sv
 rtl/mem/cpn_mem_wrap.sv
 rtl/mem/cpn_repair_bus.sv
 rtl/mem/cpn_repair_writer.sv
+rtl/repair/cpn_repair_scrub.sv
 rtl/repair/cpn_repair_loader.sv
+rtl/repair/cpn_soft_repair.sv
 rtl/mbist/cpn_bira_capture.sv
 rtl/mbist/cpn_bira_search.sv
 rtl/mbist/cpn_bira.sv
