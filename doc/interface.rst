@@ -186,9 +186,10 @@ every packet ends with TLAST on its last word: the CRC-32 word with RS off,
 or the last parity word of the last codeword with RS on. The sender must
 hold TVALID, TDATA, TKEEP and TLAST of a word until it is taken, and it can
 leave gaps between any two words. ``s_axis_tready`` is driven from a register
-and never depends on ``s_axis_tvalid`` in the same cycle. It stays high
-while the packet buffer has room, so a sender that keeps TVALID high moves
-one word per cycle, across packet boundaries too (Throughput).
+and never depends on ``s_axis_tvalid`` in the same cycle. It falls only
+while the framer cannot take words, for example with the packet buffer full,
+so a sender that keeps TVALID high moves one word per cycle, across packet
+boundaries too (Throughput).
 
 Every flight packet must carry RS. A packet that breaks a port rule is
 dropped with the cause below, and the order of causes in ERROR decides
