@@ -29,17 +29,17 @@
   for (genvar m = 0; m < MACROS; m++) begin : g_repair_force
     always @(negedge clk) begin
       if (repair_force_macro == m) begin
-        $assertoff(0, dut.u_core.g_wrap[m].u_wrap);
-        force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a = repair_force_word;
-        force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b = repair_force_word;
-        force dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c = repair_force_word;
+        $assertoff(0, g_dut.dut.u_core.g_wrap[m].u_wrap);
+        force g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a = repair_force_word;
+        force g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b = repair_force_word;
+        force g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c = repair_force_word;
         #(CLK_HALF_PS / 2);
-        release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a;
-        release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b;
-        release dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c;
+        release g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_a;
+        release g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_b;
+        release g_dut.dut.u_core.g_wrap[m].u_wrap.u_word_reg.copy_c;
         repeat (2) @(posedge clk);
         #1;
-        $asserton(0, dut.u_core.g_wrap[m].u_wrap);
+        $asserton(0, g_dut.dut.u_core.g_wrap[m].u_wrap);
       end
     end
   end
@@ -73,16 +73,16 @@
     case (root_target)
       1:
       cpn_repair_root_copies(
-          root_target, ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_table.copy_a),
-          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_table.copy_b),
-          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_table.copy_c),
-          dut.u_core.u_scan_net.u_root.u_table.disagree === 1'b1);
+          root_target, ROOT_BITS'(g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_a),
+          ROOT_BITS'(g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_b),
+          ROOT_BITS'(g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_c),
+          g_dut.dut.u_core.u_scan_net.u_root.u_table.disagree === 1'b1);
       2:
       cpn_repair_root_copies(
-          root_target, ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_geometry.copy_a),
-          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_geometry.copy_b),
-          ROOT_BITS'(dut.u_core.u_scan_net.u_root.u_geometry.copy_c),
-          dut.u_core.u_scan_net.u_root.u_geometry.disagree === 1'b1);
+          root_target, ROOT_BITS'(g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_a),
+          ROOT_BITS'(g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_b),
+          ROOT_BITS'(g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_c),
+          g_dut.dut.u_core.u_scan_net.u_root.u_geometry.disagree === 1'b1);
       default: ;
     endcase
     cpn_repair_root_poll(root_target, root_copy, root_bit);
@@ -92,50 +92,50 @@
     if (root_target == 1 && root_copy >= 0) begin
       case (root_copy)
         0: begin
-          root_table_upset = dut.u_core.u_scan_net.u_root.u_table.copy_a ^
+          root_table_upset = g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_a ^
               (ROOT_TABLE_BITS'(1) << (root_bit % ROOT_TABLE_BITS));
-          force dut.u_core.u_scan_net.u_root.u_table.copy_a = root_table_upset;
+          force g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_a = root_table_upset;
         end
         1: begin
-          root_table_upset = dut.u_core.u_scan_net.u_root.u_table.copy_b ^
+          root_table_upset = g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_b ^
               (ROOT_TABLE_BITS'(1) << (root_bit % ROOT_TABLE_BITS));
-          force dut.u_core.u_scan_net.u_root.u_table.copy_b = root_table_upset;
+          force g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_b = root_table_upset;
         end
         default: begin
-          root_table_upset = dut.u_core.u_scan_net.u_root.u_table.copy_c ^
+          root_table_upset = g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_c ^
               (ROOT_TABLE_BITS'(1) << (root_bit % ROOT_TABLE_BITS));
-          force dut.u_core.u_scan_net.u_root.u_table.copy_c = root_table_upset;
+          force g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_c = root_table_upset;
         end
       endcase
       #(CLK_HALF_PS / 2);
       case (root_copy)
-        0: release dut.u_core.u_scan_net.u_root.u_table.copy_a;
-        1: release dut.u_core.u_scan_net.u_root.u_table.copy_b;
-        default: release dut.u_core.u_scan_net.u_root.u_table.copy_c;
+        0: release g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_a;
+        1: release g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_b;
+        default: release g_dut.dut.u_core.u_scan_net.u_root.u_table.copy_c;
       endcase
     end else if (root_target == 2 && root_copy >= 0) begin
       case (root_copy)
         0: begin
-          root_geometry_upset = dut.u_core.u_scan_net.u_root.u_geometry.copy_a ^
+          root_geometry_upset = g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_a ^
               (ROOT_GEOMETRY_BITS'(1) << (root_bit % ROOT_GEOMETRY_BITS));
-          force dut.u_core.u_scan_net.u_root.u_geometry.copy_a = root_geometry_upset;
+          force g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_a = root_geometry_upset;
         end
         1: begin
-          root_geometry_upset = dut.u_core.u_scan_net.u_root.u_geometry.copy_b ^
+          root_geometry_upset = g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_b ^
               (ROOT_GEOMETRY_BITS'(1) << (root_bit % ROOT_GEOMETRY_BITS));
-          force dut.u_core.u_scan_net.u_root.u_geometry.copy_b = root_geometry_upset;
+          force g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_b = root_geometry_upset;
         end
         default: begin
-          root_geometry_upset = dut.u_core.u_scan_net.u_root.u_geometry.copy_c ^
+          root_geometry_upset = g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_c ^
               (ROOT_GEOMETRY_BITS'(1) << (root_bit % ROOT_GEOMETRY_BITS));
-          force dut.u_core.u_scan_net.u_root.u_geometry.copy_c = root_geometry_upset;
+          force g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_c = root_geometry_upset;
         end
       endcase
       #(CLK_HALF_PS / 2);
       case (root_copy)
-        0: release dut.u_core.u_scan_net.u_root.u_geometry.copy_a;
-        1: release dut.u_core.u_scan_net.u_root.u_geometry.copy_b;
-        default: release dut.u_core.u_scan_net.u_root.u_geometry.copy_c;
+        0: release g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_a;
+        1: release g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_b;
+        default: release g_dut.dut.u_core.u_scan_net.u_root.u_geometry.copy_c;
       endcase
     end
   end
