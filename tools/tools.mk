@@ -16,8 +16,10 @@ sim_run = $(SIMULATOR) sim -f $(1) $(2) --top $(3) --seed $(4) $(5)
 sim_run_random = $(SIMULATOR) sim -f $(1) $(2) --top $(3) --seed $(4) \
   --two-state=random:$(4) --two-state-module $(5) $(6)
 
-# Read the whole design and refuse latches, loops, undriven and multiply driven nets
-elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches -f $(2)
+# Read the whole design and refuse latches, loops, undriven and multiply driven nets:
+# top, file list, models of macros (read first and not judged)
+elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches $(foreach file,$(3),--ours $(file)) \
+  -f $(2)
 
 # Synthesize a top at the slow corner: top, file list, SDC, netlist, liberty files
 synth_run = $(SYNTHESIS) --top $(1) $(foreach lib,$(5),--lib $(lib)) --sdc $(3) \
