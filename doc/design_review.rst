@@ -29,7 +29,7 @@ Findings
      - The sequence number is compared at the verdict, in packet order,
        against the committed expected number, which only accepted packets
        advance.
-     - ``rs_uncorrectable_r1`` (top), ``rs_uncorrectable_then_next`` (packet path), and ``measure_stream_rs16`` for 84%
+     - ``rs_uncorrectable_r1`` (top, both builds), ``rs_uncorrectable_then_next`` (packet path), and ``measure_stream_rs16`` for 84% on the ground and the flight top
    * - R2
      - Ground build, an RS packet at t = 16 followed at once by an RS-off
        packet. The second body bypasses the decoder and interleaves with the
@@ -51,7 +51,7 @@ Findings
      - high
      - Register ``NET_OWNER`` names the source that owns the network. STREAM
        and CONFIG from the other source are refused.
-     - ``scan_mailbox_r4`` (top), ``refusal_by_owner`` (packet path)
+     - ``scan_mailbox_r4`` (top, mailbox through the TAP and through APB4), ``refusal_by_owner`` (packet path)
    * - R5
      - A CONFIG right after a capture marker deactivates a host four cycles
        into its 16-cycle capture window.
@@ -78,12 +78,12 @@ Findings
      - high
      - ADD_COLUMN enables the spare for writes only. Reads switch at a later
        scrub pass (see S1).
-     - ``add_column_spares`` and ``commit_two_step`` (memory unit, at the repair bus). Soft repair itself is not built
+     - ``add_column_spares`` and ``commit_two_step`` (memory unit, at the repair bus), ``loader_scrub_restore_8`` and ``loader_scrub_bad_image_8`` (loader unit, one COMMIT to every macro in every pass), ``soft_count_and_clear_9`` and ``soft_threshold_changes_9`` (soft-repair unit)
    * - R9
      - A spare found bad is later taken as the lowest free spare.
      - medium
      - A bad spare is a disabled field whose index is all ones, never free.
-     - ``add_column_spares`` (memory unit), ``mem_mbist_spare_line_defects`` (top)
+     - ``add_column_spares`` (memory unit), ``mem_mbist_spare_line_defects`` (top), ``soft_bad_spares_9`` (soft-repair unit, "no spare" reported once the good spares are taken)
    * - R10
      - Line defects that also hit spares are reported unrepairable where an
        exhaustive search finds a repair.
@@ -104,13 +104,13 @@ Findings
      - medium
      - Mailbox buffers of 256 words each way behind the RAM wrapper. Longer
        packets are dropped with a length error.
-     - ``mbx_limits`` and ``mbx_fail_log`` (top), ``mailbox_length_limit`` (packet path)
+     - ``mbx_limits`` and ``mbx_fail_log`` (top, both builds, through APB4 in the flight build), ``mailbox_length_limit`` (packet path)
    * - R13
      - 512 LOADs from a 32-bit image RAM take 1,024 reads and bring the boot
        load near 5,860 cycles.
      - medium
      - The image RAM is 512 x 64, one LOAD a cycle, about 5,350 cycles.
-     - ``loader_clean_512`` (loader unit, 5,323 cycles) and ``mem_boot_load_time`` (top)
+     - ``loader_clean_512`` (loader unit, 5,324 cycles) and ``mem_boot_load_time`` (top)
    * - S1
      - ADD_COLUMN a moment before a scrub pass. That pass commits the spare,
        so reads move to it long before every word has been rewritten.
@@ -149,7 +149,7 @@ Findings
      - medium
      - ``PORT_CTRL.ABORT`` drops the unfinished port packet and keeps the
        port out of arbitration while set.
-     - ``pkt_port_abort`` (top), ``port_abort`` (packet path)
+     - ``pkt_port_abort`` (top, both builds, an AXI4-Stream sender stopped without TLAST in the flight build), ``port_abort`` (packet path)
    * - S6
      - The network owner changes while a pattern is partly sent, and the new
        owner's STREAM continues the old pattern.
