@@ -9,17 +9,50 @@ LOGS := $(BUILD)/logs
 GROUND_F := rtl/ground.f
 GROUND_TOP := cpn_top_ground
 JOBS ?= $(shell nproc)
+TOP_BUILD ?= build/v-top
 
-UNIT_TESTS :=
-TOP_TESTS :=
+# Test targets, the build targets that the runner starts ahead of them, and
+# TARGET=BUILD items naming the builds that a test target waits for
+UNIT_TESTS =
+TOP_TESTS =
+TEST_BUILDS =
+TEST_NEEDS =
+
+# Wall-clock limit of each test and build target in seconds, and TARGET=SECONDS
+# items for those that need more. A target past its limit fails.
+TEST_TIMEOUT ?= 900
+BUILD_TIMEOUT ?= 900
+TEST_LIMITS =
+
+# Jobs of each Verilator build: the job server's under the test runner or make -j,
+# else two
+BUILD_JOBS ?= 2
+VERILATOR_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(BUILD_JOBS))
+
+# Optimization of the C++ that Verilator generates. Constructors and initial blocks
+# run once, so only the hot code is optimized. The mutants build at -O0.
+VERILATOR_OPT_FAST ?= -O1
+verilator_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)"
+VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
+
+# Every source file of the given file lists, each once, in list order, with
+# nested -f lists opened
+list_sources = $(shell awk 'function list(name, line) { while ((getline line < name) > 0) { \
+  if (line ~ /^-f /) list(substr(line, 4)); else if (line != "" && !seen[line]++) print line } \
+  close(name) } BEGIN { for (i = 1; i < ARGC; i++) list(ARGV[i]); exit }' $(1))
+
+# Simulation models of the RAM macros, read by every build that holds a RAM wrapper
+MACROS_F := $(wildcard dv/macros/macros.f)
+MACRO_SOURCES = $(call list_sources,$(MACROS_F))
 MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers
+MUTANT_OPT ?= -O0
 
 include tools/tools.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(sort $(wildcard dv/tb/*.mk))
 -include $(wildcard model/model.mk)
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module $(GROUND_TOP) -f $(GROUND_F)
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(GROUND_TOP) -f $(GROUND_F) $(MACRO_SOURCES)
 
 # Synthesis of both tops at the ASAP7 slow corner (SS, RVT). Every RAM
 # wrapper holds more than 4,096 bits and becomes a macro in layout, so it is a
@@ -51,12 +84,12 @@ lint-verilator: | $(LOGS)
 
 lint-slang: | $(LOGS)
 	@echo "Lint: slang on the ground build"
-	slang --top $(GROUND_TOP) -f $(GROUND_F) 2>&1 | tee $(LOGS)/lint-slang.log
+	slang --top $(GROUND_TOP) -f $(GROUND_F) $(MACRO_SOURCES) 2>&1 | tee $(LOGS)/lint-slang.log
 
 # Read the whole design the way synthesis does
 elab: | $(LOGS)
 	@echo "Elaboration check of the ground build"
-	$(call elab_check,$(GROUND_TOP),$(GROUND_F)) 2>&1 | tee $(LOGS)/elab.log
+	$(call elab_check,$(GROUND_TOP),$(GROUND_F),$(MACRO_SOURCES)) 2>&1 | tee $(LOGS)/elab.log
 
 # Synthesize each top, then refuse latches and merged voted copies: top,
 # file list, name
@@ -83,9 +116,11 @@ synth-flight: | $(LOGS)
 
 # Run every unit and top-level test
 test: | $(LOGS)
-	python3 dv/run_tests.py --jobs $(JOBS) --log-dir $(LOGS) $(UNIT_TESTS) $(TOP_TESTS)
+	python3 dv/run_tests.py --jobs $(JOBS) --log-dir $(LOGS) --builds "$(TEST_BUILDS)" \
+	  --needs "$(TEST_NEEDS)" --limits "$(TEST_LIMITS)" --timeout $(TEST_TIMEOUT) \
+	  --build-timeout $(BUILD_TIMEOUT) $(TOP_TESTS) $(UNIT_TESTS)
 
 # Apply each listed RTL fault to a copy and run its catching test
 mutants: | $(LOGS)
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --jobs $(JOBS) \
-	  --units "$(MUTANT_UNITS)"
+	  --units "$(MUTANT_UNITS)" --opt=$(MUTANT_OPT)

@@ -3,20 +3,60 @@
 
 Runs make test targets side by side, reads the PASS and FAIL lines that each
 case prints, and ends with one 'N passed, N failed' line. A target that exits
-non-zero, times out or reports no case at all counts as a failed case of its
-own. Cases listed in dv/known_failures.txt are reported as known failures and
-do not fail the run; each of them is described in doc/known_issues.rst.
+non-zero, runs past its wall-clock limit or reports no case at all counts as
+a failed case of its own. Cases listed in dv/known_failures.txt are reported
+as known failures and do not fail the run; each of them is described in
+doc/known_issues.rst.
+
+Build targets run first, each ahead of the test targets that need it, and
+report no cases; a build that fails counts as one failed case and fails the
+targets that need it without running them. Every make started here shares
+one job server with --jobs slots, so the builds of the model's C++ and the
+test runs together never use more than --jobs cores.
 """
 
 import argparse
-import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 CASE_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
+FIGURE_LINE = re.compile(r"^(Stream efficiency|RS detection|BIRA coverage|Boot load)")
+
+
+class JobServer:
+    """GNU make job server on a named pipe, shared by every make started here"""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.folder = tempfile.mkdtemp(prefix="cpn-jobs-")
+        self.path = os.path.join(self.folder, "fifo")
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * slots)
+
+    def acquire(self):
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def environment(self):
+        env = dict(os.environ)
+        env["MAKEFLAGS"] = f" -j{self.slots} --jobserver-auth=fifo:{self.path}"
+        env.pop("MFLAGS", None)
+        env.pop("MAKELEVEL", None)
+        return env
+
+    def close(self):
+        os.close(self.fd)
+        os.unlink(self.path)
+        os.rmdir(self.folder)
 
 
 def load_known(path):
@@ -31,77 +71,174 @@ def load_known(path):
     return known
 
 
-def run_target(target, log_dir, timeout):
-    log_path = os.path.join(log_dir, target + ".make.log")
+def pairs(text):
+    """Read 'name=value name=value' into a dictionary"""
+    result = {}
+    for item in text.split():
+        name, _, value = item.partition("=")
+        if not value:
+            raise SystemExit(f"run_tests: expected name=value, got {item}")
+        result[name] = value
+    return result
+
+
+def run_make(target, log_path, limit, jobs):
+    """Run one make target under the job server; kill its whole group at the limit"""
     start = time.time()
-    with open(log_path, "w") as log:
-        try:
-            proc = subprocess.run(
-                ["make", "--no-print-directory", target],
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                timeout=timeout,
-            )
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
-    return target, code, log_path, time.time() - start
+    token = jobs.acquire()
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.Popen(["make", "--no-print-directory", target], stdout=log,
+                                    stderr=subprocess.STDOUT, env=jobs.environment(),
+                                    start_new_session=True)
+            try:
+                code = proc.wait(timeout=limit)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                code = "timeout"
+    finally:
+        jobs.release(token)
+    return code, time.time() - start
+
+
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.known = load_known(args.known)
+        self.limits = {name: int(value) for name, value in pairs(args.limits).items()}
+        self.needs = {}
+        for item in args.needs.split():
+            target, _, builds = item.partition("=")
+            self.needs.setdefault(target, []).extend(builds.split(","))
+        self.builds = args.builds.split()
+        self.lock = threading.Condition()
+        self.done = {}
+        self.passed = self.failed = self.known_failed = 0
+        self.failures = []
+        self.times = []
+
+    def limit(self, target, build):
+        default = self.args.build_timeout if build else self.args.timeout
+        return self.limits.get(target, default)
+
+    def report(self, target, code, log_path, seconds, build):
+        cases = []
+        with open(log_path, errors="replace") as log:
+            for line in log:
+                match = CASE_LINE.match(line)
+                if match:
+                    cases.append((match.group(1), match.group(2)))
+                elif FIGURE_LINE.match(line):
+                    print(f"  {target}: {line.rstrip()}", flush=True)
+        for verdict, name in cases:
+            if verdict == "PASS":
+                self.passed += 1
+            elif name in self.known:
+                self.known_failed += 1
+                print(f"  known failure {name} (doc/known_issues.rst)", flush=True)
+            else:
+                self.failed += 1
+                self.failures.append(f"{target}: {name}")
+        limit = self.limit(target, build)
+        if code == "timeout":
+            self.failed += 1
+            self.failures.append(f"{target}: ran past its limit of {limit} s")
+        elif code != 0 and not any(v == "FAIL" for v, _ in cases):
+            self.failed += 1
+            self.failures.append(f"{target}: exited with {code} and reported no failing case")
+        elif not cases and not build:
+            self.failed += 1
+            self.failures.append(f"{target}: ran no case")
+        status = "ok" if code == 0 else ("timeout" if code == "timeout" else f"exit {code}")
+        kind = "build" if build else f"{len(cases)} cases"
+        print(f"{target}: {kind}, {status}, {seconds:.0f} s of {limit} s, log {log_path}",
+              flush=True)
+        self.times.append((seconds, target))
+
+    def ready(self, target):
+        """True when every build the target needs has ended; None when one failed"""
+        for build in self.needs.get(target, []):
+            if build not in self.builds:
+                continue
+            if build not in self.done:
+                return False
+            if not self.done[build]:
+                return None
+        return True
+
+    def worker(self, queue, jobs):
+        while True:
+            with self.lock:
+                while True:
+                    if not queue:
+                        return
+                    choice = None
+                    for index, target in enumerate(queue):
+                        state = self.ready(target)
+                        if state is None:
+                            queue.pop(index)
+                            self.failed += 1
+                            self.failures.append(f"{target}: not run, its build failed")
+                            print(f"{target}: not run, its build failed", flush=True)
+                            self.lock.notify_all()
+                            break
+                        if state:
+                            choice = queue.pop(index)
+                            break
+                    else:
+                        self.lock.wait()
+                        continue
+                    if choice is not None:
+                        break
+            build = choice in self.builds
+            log_path = os.path.join(self.args.log_dir, choice + ".make.log")
+            code, seconds = run_make(choice, log_path, self.limit(choice, build), jobs)
+            with self.lock:
+                self.report(choice, code, log_path, seconds, build)
+                self.done[choice] = code == 0
+                self.lock.notify_all()
+
+    def run(self, targets):
+        queue = self.builds + [t for t in targets if t not in self.builds]
+        jobs = JobServer(self.args.jobs)
+        print(f"Running {len(self.builds)} builds and {len(queue) - len(self.builds)} test "
+              f"targets on {self.args.jobs} jobs", flush=True)
+        start = time.time()
+        threads = [threading.Thread(target=self.worker, args=(queue, jobs))
+                   for _ in range(self.args.jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        jobs.close()
+
+        print(f"Longest targets, of {time.time() - start:.0f} s in all:")
+        for seconds, target in sorted(self.times, reverse=True)[:12]:
+            print(f"  {seconds:6.0f} s  {target}")
+        for line in self.failures:
+            print(f"FAILED {line}")
+        if self.known_failed:
+            print(f"{self.known_failed} known failures listed in doc/known_issues.rst")
+        print(f"{self.passed} passed, {self.failed} failed")
+        return 1 if self.failed else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("targets", nargs="+")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--builds", default="", help="build targets, run first")
+    parser.add_argument("--needs", default="", help="TARGET=BUILD[,BUILD] items")
+    parser.add_argument("--limits", default="", help="TARGET=SECONDS items")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--known", default="dv/known_failures.txt")
     args = parser.parse_args()
 
     os.makedirs(args.log_dir, exist_ok=True)
-    known = load_known(args.known)
-    passed = failed = known_failed = 0
-    failures = []
-
-    print(f"Running {len(args.targets)} test targets on {args.jobs} jobs", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_target, t, args.log_dir, args.timeout) for t in args.targets]
-        for future in concurrent.futures.as_completed(futures):
-            target, code, log_path, seconds = future.result()
-            cases = []
-            with open(log_path, errors="replace") as log:
-                for line in log:
-                    match = CASE_LINE.match(line)
-                    if match:
-                        cases.append((match.group(1), match.group(2)))
-                    elif re.match(r"^(Stream efficiency|RS detection|BIRA coverage|Boot load)", line):
-                        print(f"  {target}: {line.rstrip()}", flush=True)
-            for verdict, name in cases:
-                if verdict == "PASS":
-                    passed += 1
-                elif name in known:
-                    known_failed += 1
-                    print(f"  known failure {name} (doc/known_issues.rst)", flush=True)
-                else:
-                    failed += 1
-                    failures.append(f"{target}: {name}")
-            if code == "timeout":
-                failed += 1
-                failures.append(f"{target}: timed out after {args.timeout} s")
-            elif code != 0 and not any(v == "FAIL" for v, _ in cases):
-                failed += 1
-                failures.append(f"{target}: exited with {code} and reported no failing case")
-            elif not cases:
-                failed += 1
-                failures.append(f"{target}: ran no case")
-            status = "ok" if code == 0 else f"exit {code}"
-            print(f"{target}: {len(cases)} cases, {status}, {seconds:.0f} s, log {log_path}", flush=True)
-
-    for line in failures:
-        print(f"FAILED {line}")
-    if known_failed:
-        print(f"{known_failed} known failures listed in doc/known_issues.rst")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return Runner(args).run(args.targets)
 
 
 if __name__ == "__main__":

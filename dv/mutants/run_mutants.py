@@ -5,6 +5,10 @@ Each row is applied to its own copy of the tracked tree and the row's test
 target is run there. A mutant is killed when the test reports a failing case,
 an assertion fails or the cycle watchdog fires. A copy that does not build or a wall-clock
 time-out is no kill. Rows with a written waiver may survive, at most two.
+
+A row's test is a make target, optionally followed by make variable settings that
+narrow it to the cases that kill the row. Every copy builds its testbench with the
+generated C++ at --opt, under one job server with --jobs slots.
 """
 
 import argparse
@@ -13,8 +17,12 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from run_tests import JobServer  # noqa: E402
 
 CASE = re.compile(r"^(PASS|FAIL) \S+", re.MULTILINE)
 
@@ -33,7 +41,7 @@ def copy_tree(destination):
         shutil.copy2(path, target)
 
 
-def run_row(row, root, timeout):
+def run_row(row, root, timeout, jobs, opt):
     work = os.path.join(root, row["id"])
     copy_tree(work)
     path = os.path.join(work, row["file"])
@@ -51,12 +59,21 @@ def run_row(row, root, timeout):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(work, "mutant.log")
+    command = ["make", "--no-print-directory", "-C", work, f"VERILATOR_OPT_FAST={opt}"]
+    command += row["test"].split()
+    token = jobs.acquire()
     try:
         with open(log_path, "w") as log:
-            subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
-                           stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "timeout", log_path
+            proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                    env=jobs.environment(), start_new_session=True)
+            try:
+                proc.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                return row, "timeout", log_path
+    finally:
+        jobs.release(token)
     with open(log_path, errors="replace") as handle:
         text = handle.read()
     cases = CASE.findall(text)
@@ -74,6 +91,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--root", default="build/mutants")
+    parser.add_argument("--opt", default="-O0", help="optimization of the generated C++")
     args = parser.parse_args()
 
     units = set(args.units.split())
@@ -86,8 +104,10 @@ def main():
 
     print(f"Running {len(rows)} mutants of units {' '.join(sorted(units))}", flush=True)
     killed = waived = bad = 0
+    jobs = JobServer(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, args.root, args.timeout) for row in rows]
+        futures = [pool.submit(run_row, row, args.root, args.timeout, jobs, args.opt)
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, log = future.result()
             label = f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
@@ -101,6 +121,7 @@ def main():
             else:
                 bad += 1
                 print(f"FAIL mutant-{row['id']} {outcome} ({label}) log {log}", flush=True)
+    jobs.close()
     if waived > 2:
         print(f"FAIL mutant-waivers {waived} waived, at most two allowed")
         bad += 1

@@ -19,8 +19,7 @@ test-mem-model:
 	  timeout 120 $(MEM_MODEL_BUILD)/mem_model_check ) | tee build/logs/test-mem-model.log
 
 # Top-level memory tests, as TEST:SEED per configuration (tb_cfg_pkg selection values).
-# The testbench builds and the run function come from the top-level fragment.
-MEM_TOP_BUILD := build/v-top
+# They share the builds and the run lists of the top-level fragment.
 MEM_TESTS_CFG0 := mem_func_repair:1 mem_repair_crc_drop:1 mem_repair_upset:1 mem_repair_early:1 \
   mem_mbist_march_c:1 mem_mbist_march_six_kinds:1 mem_mbist_checkerboard:1 \
   mem_mbist_serial_parallel:1 mem_mbist_apply_repaired:1 mem_mbist_wait_busy:1 \
@@ -33,18 +32,14 @@ MEM_TESTS_CFG5 := mem_func_repair:3 mem_mbist_checkerboard:3 mem_mbist_apply_rep
 MEM_TESTS_CFG6 := mem_mbist_two_engines:1 mem_boot_load_time:1 mem_repair_early:2 \
   mem_mbist_early_apply:2
 
-TOP_TESTS += test-mem-cfg0 test-mem-cfg4 test-mem-cfg5 test-mem-cfg6
+MEM_CFGS := 0 4 5 6
+TOP_EXTRA_CFGS += $(MEM_CFGS)
+TOP_TESTS += $(foreach n,$(MEM_CFGS),test-mem-cfg$(n))
+TEST_NEEDS += $(foreach n,$(filter-out $(TOP_SIM_CFGS),$(MEM_CFGS)),test-mem-cfg$(n)=build-top-cfg$(n)) \
+  $(foreach n,$(filter $(TOP_SIM_CFGS),$(MEM_CFGS)),test-mem-cfg$(n)=build-top-harness)
 
-.PHONY: test-mem-cfg0 test-mem-cfg4 test-mem-cfg5 test-mem-cfg6
+.PHONY: $(foreach n,$(MEM_CFGS),test-mem-cfg$(n))
 
-test-mem-cfg0: $(MEM_TOP_BUILD)/cfg0/tb_top
-	$(call top_run,$<,$(MEM_TESTS_CFG0),,$(LOGS)/test-mem-cfg0.log)
-
-test-mem-cfg4: $(MEM_TOP_BUILD)/cfg4/tb_top
-	$(call top_run,$<,$(MEM_TESTS_CFG4),,$(LOGS)/test-mem-cfg4.log)
-
-test-mem-cfg5: $(MEM_TOP_BUILD)/cfg5/tb_top
-	$(call top_run,$<,$(MEM_TESTS_CFG5),,$(LOGS)/test-mem-cfg5.log)
-
-test-mem-cfg6: $(MEM_TOP_BUILD)/cfg6/tb_top
-	$(call top_run,$<,$(MEM_TESTS_CFG6),,$(LOGS)/test-mem-cfg6.log)
+$(foreach n,$(MEM_CFGS),test-mem-cfg$(n)): test-mem-cfg%: $(TOP_BUILD)/rs_vectors.txt
+	@$(MAKE) --no-print-directory $(if $(filter $*,$(TOP_SIM_CFGS)),top-sim-list,top-run-list) \
+	  TOP_RUN_CFG=$* TOP_RUN_TESTS="$(MEM_TESTS_CFG$*)" TOP_RUN_LOG=$(LOGS)/test-mem-cfg$*.log

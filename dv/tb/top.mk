@@ -1,19 +1,31 @@
-# Top-level tests of the ground build
+# Top-level tests of both builds
 
-TOP_BUILD := build/v-top
 TOP_TB_SOURCES := dv/tb/tb_cfg_pkg.sv dv/tb/tb_top.sv
-TOP_RTL_SOURCES = $(shell cat $(GROUND_F))
+TOP_TB_HEADERS = $(wildcard dv/tb/*.svh)
+TOP_FILE_LISTS = $(wildcard rtl/ground.f rtl/flight.f dv/macros/macros.f)
+TOP_RTL_SOURCES = $(call list_sources,$(TOP_FILE_LISTS))
 TOP_CPP = $(filter-out %_check.cpp,$(wildcard dv/model/*.cpp dv/model/mem/*.cpp dv/tests/*.cpp))
 TOP_HEADERS = $(wildcard dv/model/*.h dv/model/mem/*.h dv/tests/*.h)
-TOP_CXXFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests
-TOP_VERILATE := verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps --top-module tb_top \
-  -j 2
+TOP_CXXFLAGS := -O1 -std=c++17 -fPIC -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests \
+  -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 TOP_TIMEOUT ?= 900
+
+# The C++ harness is compiled once, as position-independent objects, and linked into
+# every Verilator build and into the simulator's DPI library
+TOP_HARNESS := $(TOP_BUILD)/harness
+TOP_HARNESS_OBJECTS = $(patsubst %.cpp,$(TOP_HARNESS)/%.o,$(TOP_CPP))
+TOP_HARNESS_STAMP := $(TOP_HARNESS)/objects.stamp
+TOP_SIM_LIB := $(TOP_BUILD)/sim/libcpn_tb.so
+TOP_SIM_F := $(TOP_BUILD)/sim/files.f
+TOP_SIM_DEPS := $(TOP_SIM_LIB) $(TOP_SIM_F) $(TOP_BUILD)/rs_vectors.txt
+
+TOP_VERILATE = verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps --top-module tb_top \
+  -I$(CURDIR) --x-assign unique $(VERILATOR_JOBS) $(VERILATOR_OPT)
 
 # Tests of each configuration as TEST:SEED, run in the build folder, where the RS
 # vectors of reedsolo and galois are written first (see tb_cfg_pkg for the
-# selection values of CFG_SEL). Other
-# make fragments may add to these lists, and to TOP_TESTS_CFG4 to TOP_TESTS_CFG6.
+# selection values of CFG_SEL). Other make fragments may append to TOP_TESTS_CFG0
+# to TOP_TESTS_CFG15, and to TOP_TESTS_SIM.
 TOP_TESTS_CFG0 += smoke:1 regs_basic:1 regs_reset_lost:1 tap_openocd:1 rs_model_vectors:1 \
   pkt_line_rate:1 pkt_line_rate:2 pkt_bad_header:1 pkt_truncated:1 pkt_seq_resend:1 \
   pkt_seq_resend:2 pkt_fault_mix:1 pkt_fault_mix:2 pkt_fault_mix:4 pkt_fault_mix:5 \
@@ -29,42 +41,71 @@ TOP_TESTS_CFG2 += scan_nodes:1 scan_nodes:2 scan_nodes:3 scan_chain_diff:1 scan_
   scan_egress_stall:1 scan_egress_stall:2 scan_config_r5:2 scan_config_rules:2 pkt_fault_mix:6
 TOP_TESTS_CFG3 += scan_64_overflow:1 scan_64_overflow:2 scan_nodes:4 mbx_fail_log:1
 TOP_TESTS_CFG7 += scan_long_chain:1
+
+# Tests of the default configuration with every register and every X assignment
+# starting from random values. They share the build of configuration 0, whose
+# X assignments follow the random reset plusargs.
 TOP_TESTS_XRAND += pkt_line_rate:3 pkt_fault_mix:3 scan_refusals:2
+TOP_XRAND_ARGS := +verilator+rand+reset+2 +verilator+seed+7 +tag=xrand
 
 # Tests run in the simulator as well, as TEST:SEED:CFG_SEL
 TOP_TESTS_SIM += smoke:1:0 pkt_fault_mix:1:0 rs_uncorrectable_r1:1:0 scan_nodes:1:2 \
   scan_config_upset:1:0 mem_repair_upset:1:0
 TOP_SIM_TIMEOUT ?= 300
 
-TOP_CFG_TARGETS := $(foreach n,0 1 2 3 4 5 6 7,$(if $(strip $(TOP_TESTS_CFG$(n))),test-top-cfg$(n)))
-TOP_TESTS += $(TOP_CFG_TARGETS) test-top-xrand test-top-sim
+# Configurations whose tests run in the simulator only. Their Verilator build of
+# 512 wrappers took 16 minutes, where the simulator compiles it in under a minute.
+TOP_SIM_CFGS := 6 11
 
-.PHONY: test-top-xrand test-top-sim
+# Configurations in the order their builds start, largest first
+TOP_CFG_ORDER := 3 10 5 4 0 8 2 9 1 7 12 13 14 15 6 11
+TOP_CFGS = $(foreach n,$(TOP_CFG_ORDER),$(if $(strip $(TOP_TESTS_CFG$(n))),$(n)))
+TOP_VERILATOR_CFGS = $(filter-out $(TOP_SIM_CFGS),$(TOP_CFGS) $(TOP_EXTRA_CFGS))
+TOP_TESTS += $(foreach n,$(TOP_CFGS),test-top-cfg$(n)) test-top-xrand test-top-sim
+TOP_BUILD_TARGETS = $(foreach n,$(TOP_CFG_ORDER),$(if $(filter $(n),$(TOP_VERILATOR_CFGS)),build-top-cfg$(n)))
+TEST_BUILDS += build-top-harness $(TOP_BUILD_TARGETS)
+TEST_NEEDS += $(foreach n,$(filter-out $(TOP_SIM_CFGS),$(TOP_CFGS)),test-top-cfg$(n)=build-top-cfg$(n)) \
+  $(foreach n,$(filter $(TOP_SIM_CFGS),$(TOP_CFGS)),test-top-cfg$(n)=build-top-harness) \
+  $(foreach build,$(TOP_BUILD_TARGETS),$(build)=build-top-harness) \
+  test-top-xrand=build-top-cfg0 test-top-sim=build-top-harness
+
+.PHONY: test-top-xrand test-top-sim top-sim build-top-harness
+
+# Compile the harness under a lock, because builds of several configurations may
+# start together, and link the simulator's library
+build-top-harness: $(TOP_HARNESS_STAMP) $(TOP_SIM_DEPS)
+
+ifeq ($(TOP_LOCKED),)
+$(TOP_HARNESS_STAMP): $(TOP_CPP) $(TOP_HEADERS)
+	@mkdir -p $(@D)
+	@flock $(TOP_BUILD)/harness.lock $(MAKE) --no-print-directory TOP_LOCKED=1 $(VERILATOR_JOBS) $@
 
 # Build the testbench of one configuration. Several test targets share a build and
 # may start together, so the build runs under a lock and checks again inside it.
-ifeq ($(TOP_LOCKED),)
-$(TOP_BUILD)/cfg%/tb_top: $(TOP_TB_SOURCES) $(TOP_CPP) $(TOP_HEADERS) $(GROUND_F) $(TOP_RTL_SOURCES)
-	@mkdir -p $(@D)
-	@flock $(@D).lock $(MAKE) --no-print-directory TOP_LOCKED=1 $@
-
-$(TOP_BUILD)/xrand/tb_top: $(TOP_TB_SOURCES) $(TOP_CPP) $(TOP_HEADERS) $(GROUND_F) $(TOP_RTL_SOURCES)
+$(TOP_BUILD)/cfg%/tb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_FILE_LISTS) $(TOP_RTL_SOURCES) \
+    $(TOP_HARNESS_STAMP)
 	@mkdir -p $(@D)
 	@flock $(@D).lock $(MAKE) --no-print-directory TOP_LOCKED=1 $@
 else
-$(TOP_BUILD)/cfg%/tb_top: $(TOP_TB_SOURCES) $(TOP_CPP) $(TOP_HEADERS) $(GROUND_F) $(TOP_RTL_SOURCES)
-	@echo "Building the top testbench, configuration $*"
-	$(TOP_VERILATE) -GCFG_SEL=$* --Mdir $(@D) -o tb_top -f $(GROUND_F) $(TOP_TB_SOURCES) \
-	  $(abspath $(TOP_CPP)) -CFLAGS "$(TOP_CXXFLAGS)" -LDFLAGS -lz > $(@D)/build.log 2>&1 || \
-	  (tail -40 $(@D)/build.log; exit 1)
+$(TOP_HARNESS_STAMP): $(TOP_HARNESS_OBJECTS)
+	@touch $@
 
-# Same, with registers starting from random values
-$(TOP_BUILD)/xrand/tb_top: $(TOP_TB_SOURCES) $(TOP_CPP) $(TOP_HEADERS) $(GROUND_F) $(TOP_RTL_SOURCES)
-	@echo "Building the top testbench with random initial state"
-	$(TOP_VERILATE) -GCFG_SEL=0 --x-initial unique --x-assign unique --Mdir $(@D) -o tb_top \
-	  -f $(GROUND_F) $(TOP_TB_SOURCES) $(abspath $(TOP_CPP)) -CFLAGS "$(TOP_CXXFLAGS)" \
-	  -LDFLAGS -lz > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+$(TOP_HARNESS)/%.o: %.cpp $(TOP_HEADERS)
+	@mkdir -p $(@D)
+	g++ $(TOP_CXXFLAGS) -c -o $@ $(CURDIR)/$<
+
+$(TOP_BUILD)/cfg%/tb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_FILE_LISTS) $(TOP_RTL_SOURCES) \
+    $(TOP_HARNESS_STAMP)
+	@echo "Building the top testbench, configuration $*"
+	@start=$$(date +%s); \
+	$(TOP_VERILATE) -GCFG_SEL=$* --Mdir $(@D) -o tb_top $(TOP_RTL_SOURCES) $(TOP_TB_SOURCES) \
+	  -LDFLAGS "$(abspath $(TOP_HARNESS_OBJECTS)) -lz" > $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "Built configuration $* in $$(( $$(date +%s) - start )) s"
 endif
+
+build-top-cfg%:
+	@$(MAKE) --no-print-directory $(TOP_BUILD)/cfg$*/tb_top
 
 $(TOP_BUILD)/rs_vectors.txt: dv/tests/gen_rs_vectors.py
 	@mkdir -p $(@D)
@@ -86,47 +127,61 @@ define top_run
 	done; exit $$status
 endef
 
-# Run the tests of one configuration
-test-top-cfg%: $(TOP_BUILD)/cfg%/tb_top $(TOP_BUILD)/rs_vectors.txt
-	$(call top_run,$<,$(TOP_TESTS_CFG$*),,$(LOGS)/test-top-cfg$*.log)
+# The simulator's file list and DPI library, from the same sources and harness objects
 
-test-top-xrand: $(TOP_BUILD)/xrand/tb_top
-	$(call top_run,$<,$(TOP_TESTS_XRAND),+verilator+rand+reset+2 +verilator+seed+7 +tag=xrand,$(LOGS)/test-top-xrand.log,xrand)
+$(TOP_SIM_LIB): $(TOP_HARNESS_STAMP)
+	@mkdir -p $(@D)
+	g++ -shared -o $@.$$$$ $(abspath $(TOP_HARNESS_OBJECTS)) -lz && mv $@.$$$$ $@
+
+$(TOP_SIM_F): $(TOP_FILE_LISTS) $(TOP_TB_SOURCES)
+	@mkdir -p $(@D)
+	@for file in $(TOP_RTL_SOURCES) $(TOP_TB_SOURCES); do echo $(CURDIR)/$$file; done > $@.$$$$ && \
+	  echo "+incdir+$(CURDIR)" >> $@.$$$$ && mv $@.$$$$ $@
+
+# Run a list of TEST:SEED:CFG_SEL in the simulator, one test at a time: tests, log, name
+# tag. A run that exits non-zero gets a FAIL line even where the harness printed PASS,
+# because an error message or a failed assertion in the simulator ends the run that way.
+define top_sim_run
+	@mkdir -p $(LOGS)
+	@log=$(CURDIR)/$(2) && rm -f $$log && status=0 && cd $(TOP_BUILD) && \
+	for item in $(1); do \
+	  IFS=: read -r test seed cfg <<< "$$item"; \
+	  echo "Running $$test with seed $$seed in the simulator, configuration $$cfg" | tee -a $$log; \
+	  timeout $(TOP_SIM_TIMEOUT) $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$$seed,$$cfg,+test=$$test +seed=$$seed $(if $(3),+tag=$(3))) \
+	    2>&1 | tee -a $$log; \
+	  code=$${PIPESTATUS[0]}; \
+	  if [ $$code -ne 0 ]; then status=1; \
+	    grep -q "^FAIL $$test$(if $(3),.$(3))" $$log || \
+	      echo "FAIL $$test$(if $(3),.$(3)) (exit $$code)" | tee -a $$log; fi; \
+	done; exit $$status
+endef
+
+# Run the tests of one configuration, in Verilator or, for the configurations of
+# TOP_SIM_CFGS, in the simulator
+test-top-cfg%: $(TOP_BUILD)/rs_vectors.txt
+	@$(MAKE) --no-print-directory $(if $(filter $*,$(TOP_SIM_CFGS)),top-sim-list,top-run-list) \
+	  TOP_RUN_CFG=$* TOP_RUN_TESTS="$(TOP_TESTS_CFG$*)" TOP_RUN_LOG=$(LOGS)/test-top-cfg$*.log
+
+test-top-xrand: $(TOP_BUILD)/rs_vectors.txt
+	@$(MAKE) --no-print-directory top-run-list TOP_RUN_CFG=0 TOP_RUN_TESTS="$(TOP_TESTS_XRAND)" \
+	  TOP_RUN_ARGS="$(TOP_XRAND_ARGS)" TOP_RUN_TAG=xrand TOP_RUN_LOG=$(LOGS)/test-top-xrand.log
+
+test-top-sim: $(TOP_SIM_DEPS)
+	$(call top_sim_run,$(TOP_TESTS_SIM),$(LOGS)/test-top-sim.log,sim)
+
+# Run a test list in one configuration: TOP_RUN_CFG, TOP_RUN_TESTS, TOP_RUN_ARGS,
+# TOP_RUN_TAG and TOP_RUN_LOG
+.PHONY: top-run-list top-sim-list
+top-run-list: $(TOP_BUILD)/cfg$(TOP_RUN_CFG)/tb_top
+	$(call top_run,$<,$(TOP_RUN_TESTS),$(TOP_RUN_ARGS),$(TOP_RUN_LOG),$(TOP_RUN_TAG))
+
+top-sim-list: $(TOP_SIM_DEPS)
+	$(call top_sim_run,$(addsuffix :$(TOP_RUN_CFG),$(TOP_RUN_TESTS)),$(TOP_RUN_LOG),$(TOP_RUN_TAG))
 
 # One top test in the simulator: make top-sim TEST=name SEED=n CFG_SEL=n
-TOP_SIM_LIB := $(TOP_BUILD)/sim/libcpn_tb.so
-TOP_SIM_F := $(TOP_BUILD)/sim/files.f
 TEST ?= smoke
 SEED ?= 1
 CFG_SEL ?= 0
 
-$(TOP_SIM_LIB): $(TOP_CPP) $(TOP_HEADERS)
-	@mkdir -p $(@D)
-	g++ $(TOP_CXXFLAGS) -fPIC -shared -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd \
-	  -o $@ $(abspath $(TOP_CPP)) -lz
-
-$(TOP_SIM_F): $(GROUND_F) $(TOP_TB_SOURCES)
-	@mkdir -p $(@D)
-	sed 's|^|$(CURDIR)/|' $(GROUND_F) > $@
-	for file in $(TOP_TB_SOURCES); do echo $(CURDIR)/$$file >> $@; done
-
-# Run the simulator list one test at a time. A run that exits non-zero gets a FAIL line
-# even where the harness printed PASS, because an error message or a failed assertion in
-# the simulator ends the run that way.
-test-top-sim: $(TOP_SIM_LIB) $(TOP_SIM_F) $(TOP_BUILD)/rs_vectors.txt
-	@mkdir -p $(LOGS)
-	@log=$(CURDIR)/$(LOGS)/test-top-sim.log && rm -f $$log && status=0 && cd $(TOP_BUILD) && \
-	for item in $(TOP_TESTS_SIM); do \
-	  IFS=: read -r test seed cfg <<< "$$item"; \
-	  echo "Running $$test with seed $$seed in the simulator, configuration $$cfg" | tee -a $$log; \
-	  timeout $(TOP_SIM_TIMEOUT) $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$$seed,$$cfg,+test=$$test +seed=$$seed +tag=sim) \
-	    2>&1 | tee -a $$log; \
-	  code=$${PIPESTATUS[0]}; \
-	  if [ $$code -ne 0 ]; then status=1; \
-	    grep -q "^FAIL $$test.sim" $$log || \
-	      echo "FAIL $$test.sim (exit $$code)" | tee -a $$log; fi; \
-	done; exit $$status
-
-.PHONY: top-sim
-top-sim: $(TOP_SIM_LIB) $(TOP_SIM_F) $(TOP_BUILD)/rs_vectors.txt
+top-sim: $(TOP_SIM_DEPS)
 	cd $(TOP_BUILD) && $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$(SEED),$(CFG_SEL),+test=$(TEST) +seed=$(SEED))

@@ -8,7 +8,8 @@ ASYNC_FIFO_SOURCES := rtl/common/cpn_pkg.sv rtl/common/cpn_rst_sync.sv \
 ASYNC_FIFO_SEED ?= 1
 ASYNC_FIFO_XRAND_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12
 ASYNC_FIFO_VERILATE := verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
-  -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET --top-module tb_async_fifo -j 2 -CFLAGS -O1
+  -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET --top-module tb_async_fifo $(VERILATOR_JOBS) \
+  $(VERILATOR_OPT)
 
 # The second build starts every flop from a random value, one set per seed of the
 # random reset, to check that the resets alone bring the FIFOs to a known state

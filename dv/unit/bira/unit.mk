@@ -11,8 +11,8 @@ BIRA_MAPS ?= 10000
 test-bira:
 	@mkdir -p $(BIRA_BUILD) build/logs
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  -Wno-SYNCASYNCNET --top-module tb_bira -Mdir $(BIRA_BUILD) -j 2 \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" $(BIRA_SOURCES) $(BIRA_CSOURCES) \
+	  -Wno-SYNCASYNCNET --top-module tb_bira -Mdir $(BIRA_BUILD) $(VERILATOR_JOBS) \
+	  $(VERILATOR_OPT) -CFLAGS "-I$(CURDIR)/dv/model" $(BIRA_SOURCES) $(BIRA_CSOURCES) \
 	  > $(BIRA_BUILD)/verilate.log 2>&1 || (cat $(BIRA_BUILD)/verilate.log; exit 1)
 	set -o pipefail; timeout 300 $(BIRA_BUILD)/Vtb_bira +seed=$(BIRA_SEED) +maps=$(BIRA_MAPS) \
 	  | tee build/logs/test-bira.log
@@ -33,8 +33,8 @@ define mbist_test
 $(1):
 	@mkdir -p $(MBIST_BUILD)/$(1) build/logs
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  -Wno-SYNCASYNCNET --top-module tb_mbist -GCONFIG=$(2) -Mdir $(MBIST_BUILD)/$(1) -j 2 \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" $(MBIST_SOURCES) $(MBIST_CSOURCES) \
+	  -Wno-SYNCASYNCNET --top-module tb_mbist -GCONFIG=$(2) -Mdir $(MBIST_BUILD)/$(1) $(VERILATOR_JOBS) \
+	  $(VERILATOR_OPT) -CFLAGS "-I$(CURDIR)/dv/model" $(MBIST_SOURCES) $(MBIST_CSOURCES) \
 	  > $(MBIST_BUILD)/$(1)/verilate.log 2>&1 || (cat $(MBIST_BUILD)/$(1)/verilate.log; exit 1)
 	set -o pipefail; timeout 300 $(MBIST_BUILD)/$(1)/Vtb_mbist +seed=$(MBIST_SEED) \
 	  | tee build/logs/$(1).log

@@ -11,15 +11,18 @@ PKT_SOURCES := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv
 PKT_CSOURCES := $(CURDIR)/dv/unit/pkt/pkt_dpi.cpp $(CURDIR)/dv/model/cpn_rs.cpp
 PKT_SEED ?= 1
 
+# Both builds run their cases in about a second at -O1, so their C++ is not optimized
+PKT_OPT = $(call verilator_opt,-O0)
+
 .PHONY: test-pkt
 test-pkt:
 	@mkdir -p $(PKT_BUILD) build/logs
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  --top-module tb_pkt -Mdir $(PKT_BUILD) -j 2 -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lz \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD) $(VERILATOR_JOBS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate.log 2>&1 || \
 	  (cat $(PKT_BUILD)/verilate.log; exit 1)
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight -j 2 -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lz +define+FLIGHT \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight $(VERILATOR_JOBS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz +define+FLIGHT \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate-flight.log 2>&1 || \
 	  (cat $(PKT_BUILD)/verilate-flight.log; exit 1)
 	set -o pipefail; ( echo "Ground build"; \

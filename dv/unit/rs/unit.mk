@@ -22,7 +22,7 @@ UNIT_TESTS += test-rs
 test-rs:
 	@mkdir -p $(RS_BUILD) $(dir $(RS_LOG))
 	@{ python3 $(RS_UNIT_DIR)/gen_rs_vectors.py --out $(RS_BUILD)/vectors --seed $(RS_SEED) && \
-	  verilator --binary --timing --assert -Wall -Wno-fatal -CFLAGS -O1 -j 2 \
+	  verilator --binary --timing --assert -Wall -Wno-fatal $(VERILATOR_OPT) $(VERILATOR_JOBS) \
 	    --x-assign unique --x-initial unique \
 	    -Mdir $(RS_BUILD)/obj --top-module tb_cpn_rs $(RS_SOURCES) && \
 	  timeout 600 $(RS_BUILD)/obj/Vtb_cpn_rs +vectors=$(RS_BUILD)/vectors +seed=$(RS_SEED) \

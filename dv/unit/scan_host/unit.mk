@@ -23,7 +23,7 @@ $(SCAN_HOST_DIR)/%/Vtb_scan_host: $(SCAN_HOST_SOURCES)
 	  -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  +define+TB_BUS=$(call scan_host_word,$*,1) +define+TB_CHANNELS=$(call scan_host_word,$*,2) \
 	  +define+TB_DEPTH=$(call scan_host_word,$*,3) \
-	  --top-module tb_scan_host -Mdir $(@D) -CFLAGS -O1 -j 2 $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
+	  --top-module tb_scan_host -Mdir $(@D) $(VERILATOR_OPT) $(VERILATOR_JOBS) $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -30 $(@D)/build.log; exit 1)
 
 $(SCAN_HOST_DIR)/%.log: $(SCAN_HOST_DIR)/%/Vtb_scan_host

@@ -28,7 +28,8 @@ $(SCAN_NET_DIR)/%/Vtb_scan_net: $(SCAN_NET_SOURCES)
 	  -Wno-MULTIDRIVEN -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  +define+TB_NODES=$(call scan_net_word,$*,1) +define+TB_BUS=$(call scan_net_word,$*,2) \
 	  +define+TB_CHANNELS=$(call scan_net_word,$*,3) +define+TB_DEPTH=$(call scan_net_word,$*,4) \
-	  --top-module tb_scan_net -Mdir $(@D) -CFLAGS -O$(call scan_net_word,$*,6) -j 2 $(SCAN_NET_SOURCES) > $(@D)/build.log 2>&1 \
+	  --top-module tb_scan_net -Mdir $(@D) $(VERILATOR_JOBS) \
+	  $(call verilator_opt,$(if $(filter 0,$(call scan_net_word,$*,6)),-O0,$(VERILATOR_OPT_FAST))) $(SCAN_NET_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -30 $(@D)/build.log; exit 1)
 
 $(SCAN_NET_DIR)/%.log: $(SCAN_NET_DIR)/%/Vtb_scan_net
