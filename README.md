@@ -36,7 +36,8 @@ repair registers for up to 512 SRAM macros.
   packets and an AXI4-Stream master for responses, both 32 bits with TLAST
   and a registered TREADY, and an APB4 slave for the registers with one wait
   state (two for a mailbox read). TLAST, TKEEP and RS are enforced on every
-  packet, and every response is RS-coded.
+  packet, and every response is RS-coded. The two builds read one core file
+  list, `rtl/core.f`, from `rtl/ground.f` and `rtl/flight.f`.
 - Packet path: header check with CRC-8 and hunting, length and type checks,
   RS decoding at four symbols per cycle with three codewords in flight,
   CRC-32 check, verdict with the sequence rule, an 8 KiB commit-or-rollback
