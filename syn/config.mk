@@ -5,7 +5,10 @@ export PLATFORM = asap7
 
 # Sources, and the netlist of make synth that layout starts from
 export VERILOG_FILES = $(addprefix $(dir $(DESIGN_CONFIG))../, \
-  $(shell grep -v '^\s*\(//\|#\|$$\)' $(dir $(DESIGN_CONFIG))../rtl/ground.f))
+  $(shell cd $(dir $(DESIGN_CONFIG)).. && awk 'function list(name, line) { \
+    while ((getline line < name) > 0) { if (line ~ /^-f /) list(substr(line, 4)); \
+    else if (line !~ /^[ \t]*(\/\/|\#|$$)/) print line } close(name) } \
+    BEGIN { list("rtl/ground.f") }'))
 export SYNTH_NETLIST_FILES = $(dir $(DESIGN_CONFIG))../build/synth/ground/netlist.v
 export SDC_FILE = $(dir $(DESIGN_CONFIG))cpn_top_ground.sdc
 
