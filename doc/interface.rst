@@ -1873,8 +1873,11 @@ wrappers do.
 An event that arrives at a wrapper whose held event is not taken in that
 cycle is lost (ECC events). Soft repair counts the events it takes in
 ``ECC_EVENTS`` and the events lost at every wrapper in ``ECC_LOST``. Once no
-event has arrived for 8^L + 16 cycles, every event accepted at a wrapper
-(``valid`` high and a bit below W) is in exactly one of the two counts.
+event has arrived for 8 x 8^L cycles (4,096 cycles at 512 macros), every
+event accepted at a wrapper (``valid`` high and a bit below W) is in exactly
+one of the two counts. The wait covers the events still held by the wrappers
+and the collector after a storm, each taken at one per cycle, or one per five
+cycles while ADD_COLUMNs hold the table.
 
 Counter table
 ~~~~~~~~~~~~~
@@ -1947,9 +1950,9 @@ Register map
 
 Offsets are in words. The APB byte address is four times the offset, and the
 TAP register-access address is the same byte address. Bits not listed read as
-zero and are ignored on write. Writes to read-only registers are ignored. An
-access to an address that is not listed reads zero and is answered with an
-error (``pslverr`` on APB, the error flag on the TAP).
+zero and are ignored on write. A write to a read-only (RO) register changes
+nothing, and an access to an address that is not listed reads zero. Both are
+answered with an error (``pslverr`` on APB, the error flag on the TAP).
 
 ====== ================== ====== ==============================================================
 Offset Register           Access Contents

@@ -25,14 +25,6 @@ Features not built
        the flight top ends it with ``pslverr`` low, against the APB4 rules of
        the specification. It needs the register file to flag writes to its
        read-only offsets.
-   * - Periodic repair scrub, RESTORE and COMMIT from the loader
-     - Flight features, later work. ``SCRUB_INTERVAL`` has no effect and
-       ``irq_scrub_mismatch`` stays low. The wrapper executes RESTORE and
-       COMMIT, and the memory unit testbench covers them at the repair bus.
-   * - Soft repair (``cpn_soft_repair``)
-     - Flight feature, later work. Every wrapper captures its ECC events and
-       maps them to a physical column, but nothing consumes them yet, so the
-       R8 and R9 cases are tested at the repair bus only.
    * - Coverage, formal proofs and layout (``make coverage``, ``make formal``,
        ``make pnr``)
      - Not built yet. They join once every unit runs at the top level in
@@ -105,3 +97,9 @@ Weaknesses
        proved equivalent to the RTL by ``dv/formal/prove_mutant.py``
        (SymbiYosys, unbounded). M06 is argued from the code only, because
        its proof did not finish (see the waiver).
+   * - Soft-repair table under heavy noise
+     - The table has 16 entries. When it is full, an event for a new column
+       lowers every count by one and is dropped, so a failing column that
+       brings fewer than one in 17 of the events the table takes can lose
+       its count and be repaired late or not before the next scrub pass
+       clears the table. The drops are counted in ``SOFT_COUNTS.DROPPED``.

@@ -565,9 +565,17 @@ module cpn_regs
     endcase
   end
 
+  // Read-only offsets refuse writes
+  logic read_only;
+
+  assign read_only = offset inside {REG_ID, REG_STATUS, REG_STICKY_LO, REG_STICKY_HI, REG_SEQ,
+      REG_MBIST_BUSY, REG_REPAIR_FLAGS, REG_REPAIR_LO, REG_REPAIR_HI, REG_MBX_IN_STATUS,
+      REG_MBX_OUT_DATA, REG_SCRUB_STATUS};
+
   // Flag refused accesses
   always_comb begin
     access_error = !known;
+    if (do_write && read_only) access_error = 1'b1;
     if (do_write && offset == REG_CTRL && ctrl_bad) access_error = 1'b1;
     if (do_write && offset == REG_REPAIR_SEL && repair_busy) access_error = 1'b1;
     if (in_error) access_error = 1'b1;

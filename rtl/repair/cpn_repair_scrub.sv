@@ -257,7 +257,7 @@ module cpn_repair_scrub
 
   // Response fields the scrub has no use for
   logic unused;
-  assign unused = ^{rb_rsp.status, rb_rsp.disagree, restore_ready};
+  assign unused = ^{rb_rsp.status, rb_rsp.disagree};
 
   // Handshakes
   assert property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready |=>

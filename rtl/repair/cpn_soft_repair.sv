@@ -73,13 +73,15 @@ module cpn_soft_repair
   function automatic logic [GRANT_W-1:0] next_grant(input logic [FANOUT-1:0] valid,
                                                     input logic [GRANT_W-1:0] last);
     logic [GRANT_W-1:0] pick;
+    logic [GRANT_W-1:0] index;
     logic found;
     pick  = last;
     found = 1'b0;
     for (int step = 1; step <= FANOUT; step++) begin
-      if (!found && valid[GRANT_W'(int'(last) + step)]) begin
+      index = last + GRANT_W'(step);
+      if (!found && valid[index]) begin
         found = 1'b1;
-        pick  = GRANT_W'(int'(last) + step);
+        pick  = index;
       end
     end
     return pick;
@@ -163,8 +165,17 @@ module cpn_soft_repair
           end
         end
 
+        logic [FANOUT-1:0] child_take;
+
+        always_comb begin
+          child_take = '0;
+          for (int c = 0; c < CHILDREN; c++) begin
+            child_take[c] = accept && child_valid[c] && grant == GRANT_W'(c);
+          end
+        end
+
         for (genvar c = 0; c < CHILDREN; c++) begin : g_take
-          assign slot_take[level-1][n*FANOUT+c] = accept && child_valid[c] && grant == GRANT_W'(c);
+          assign slot_take[level-1][n*FANOUT+c] = child_take[c];
         end
 
         always_ff @(posedge clk or negedge rst_n) begin
@@ -192,20 +203,38 @@ module cpn_soft_repair
           else lost_sum[level][n] <= lost_total;
         end
 
-        // A held event stays until its parent takes it
+        // A held event stays until its parent takes it. The checks compare
+        // registered copies, since the take comes from the stages above.
         logic held_valid;
         logic held_take;
         column_t held;
+        logic was_held;
+        logic was_taking;
+        column_t held_before;
 
         assign held_valid = slot_valid[level][n];
         assign held_take = slot_take[level][n];
         assign held = slot[level][n];
 
-        assert property (@(posedge clk) disable iff (!rst_n) held_valid && !held_take |=>
-            held_valid && $stable(
-            held
-        ))
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            was_held <= 1'b0;
+            was_taking <= 1'b0;
+            held_before <= '0;
+          end else begin
+            was_held <= held_valid && !held_take;
+            was_taking <= child_take != '0;
+            held_before <= held;
+          end
+        end
+
+        assert property (@(posedge clk) disable iff (!rst_n) was_held |->
+            held_valid && held == held_before)
         else $error("cpn_soft_repair: stage %0d.%0d lost its event", level, n);
+        assert property (@(posedge clk) disable iff (!rst_n) was_taking |-> held_valid)
+        else $error("cpn_soft_repair: stage %0d.%0d dropped the event it took", level, n);
+        assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_take))
+        else $error("cpn_soft_repair: stage %0d.%0d took two events in one cycle", level, n);
       end else begin : g_unused
         assign slot_valid[level][n] = 1'b0;
         assign slot[level][n] = '0;
@@ -352,8 +381,7 @@ module cpn_soft_repair
 
   // Response fields soft repair has no use for
   logic unused;
-  assign unused = ^{rb_rsp.modified, rb_rsp.disagree, rb_rsp.word, sent_count, queue_ready,
-                    sent_ready};
+  assign unused = ^{rb_rsp.modified, rb_rsp.disagree, rb_rsp.word, sent_count};
 
   // Handshakes
   assert property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready |=>
@@ -382,16 +410,6 @@ module cpn_soft_repair
     assert property (@(posedge clk) disable iff (!rst_n) entry_valid[i] |-> entry_count[i] != '0)
     else $error("cpn_soft_repair: entry %0d held with a zero count", i);
   end
-
-  // No wrapper event taken twice in one cycle
-  logic [M-1:0] leaf_take;
-
-  for (genvar m = 0; m < M; m++) begin : g_leaf_take
-    assign leaf_take[m] = ecc_ready[m];
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(leaf_take))
-  else $error("cpn_soft_repair: two wrapper events taken in one cycle");
 
   for (genvar m = 0; m < M; m++) begin : g_leaf_check
     assert property (@(posedge clk) disable iff (!rst_n) ecc_ready[m] |-> ecc_valid[m])
