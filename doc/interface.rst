@@ -2280,3 +2280,133 @@ any capture marker nor whether a STREAM is refused for want of an active host.
 
 The ``disagree`` output of each register is high while its copies differ, and
 it must be low again one cycle after an upset.
+
+RAMs
+----
+
+Every RAM of the block is placed behind one of two wrappers, ``cpn_ram_1r1w``
+with one read and one write port and ``cpn_ram_1p`` with one port. An array of
+up to 4,096 bits is built from flops. A larger one is tiled from the ASAP7
+macros that layout places: ``fakeregfile_128x64`` (128 rows of 64 bits, one
+read and one write port, a write mask per bit) for 1R1W and ``fakeram_256x64``
+(256 words of 64 bits, one port, no write mask) for one port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Kind
+     - Tiling
+     - Macros
+   * - Packet buffer
+     - 2,048 x 32
+     - 1R1W
+     - Two words a row by write mask, 8 deep
+     - 8 ``fakeregfile_128x64``
+   * - RS delay buffer of the framer
+     - 256 x 32
+     - 1R1W
+     - Two words a row by write mask
+     - 1 ``fakeregfile_128x64``
+   * - RS delay buffer of the loader
+     - 256 x 32
+     - 1R1W
+     - Two words a row by write mask
+     - 1 ``fakeregfile_128x64``
+   * - Mailbox, ingress
+     - 256 x 32
+     - 1R1W
+     - Two words a row by write mask
+     - 1 ``fakeregfile_128x64``
+   * - Mailbox, egress (word and last flag)
+     - 256 x 33
+     - 1R1W
+     - One word a row, 2 deep
+     - 2 ``fakeregfile_128x64``
+   * - OTP image
+     - M x 64
+     - 1P
+     - One word a macro word, ceil(M / 256) deep, flops up to M = 64
+     - 2 ``fakeram_256x64`` at M = 512
+
+M is ``num_macros``. The wrappers choose the tiling from their ``WIDTH`` and
+``DEPTH`` parameters. A register-file row holds the largest power of two of
+words that fits in 64 bits, and each word is written through the mask of its
+own slot, so a word that cannot share a row (the 33-bit egress word) takes a
+row alone. Words wider than 64 bits take macros side by side, and the depth
+takes as many macros as it needs. The one-port macro has no write mask, so
+every word takes whole macro words and no write needs a read-modify-write.
+
+Read timing
+~~~~~~~~~~~
+
+Every wrapper gives read data after the first rising edge of ``clk`` that
+samples the read, one cycle, whether it is built from flops or from macros.
+Read data holds until the next read.
+
+* In ``cpn_ram_1r1w``, a read of the word written in the same cycle returns the
+  old contents. So does a read of the other word of the same macro row.
+* In ``cpn_ram_1p``, a write leaves the read data unchanged.
+
+Read data is taken from the macro outputs through an AND-OR select whose
+one-hot select is registered with the read, so no decode sits after the macro.
+At the slow corner, read data of the packet buffer is valid about 400 ps after
+the clock edge (218 ps clock-to-output of the macro and three gates), and
+about 660 ps after it by the layout estimate of synthesis, which counts the
+select's fanout. The logic that takes read data has the rest of the cycle.
+In front of the macros, the address, enable and mask decode reaches the macro
+pins within 500 ps of the wrapper inputs.
+
+The wrappers have no reset. Their registers hold the read select and, in
+``cpn_ram_1p``, the read word and a read flag, which are loaded from the
+inputs. Read data is undefined until the first read. Because the output of
+``fakeram_256x64`` is taken as unknown after a write, ``cpn_ram_1p`` returns
+the macro output only in the cycle after the read and a held copy afterwards.
+
+Simulation models
+~~~~~~~~~~~~~~~~~
+
+Synthesis takes the macros from their Liberty files, so the design's file
+lists (``rtl/*.f``) do not name them. Every simulation, lint or elaboration
+build of a design that holds a wrapper of more than 4,096 bits must add the
+models in ``dv/macros`` (file list ``dv/macros/macros.f``). They use the pin
+names of the Liberty files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Behaviour
+     - ``fakeregfile_128x64``
+     - ``fakeram_256x64``
+   * - Read
+     - ``ren_in`` high at the rising edge of ``rclk``, ``rdata_out`` changes
+       after that edge
+     - ``ce_in`` high and ``we_in`` low at the rising edge of ``clk``,
+       ``rd_out`` changes after that edge
+   * - Write
+     - ``wen_in`` high at the rising edge of ``wclk``, bits whose
+       ``wmask_in`` bit is one
+     - ``ce_in`` and ``we_in`` high at the rising edge of ``clk``, whole word
+   * - Output without a read
+     - Holds
+     - Holds, but unknown after a write
+   * - Read and write of one row at one edge
+     - Read returns the old contents
+     - Not possible
+   * - Contents after power-up
+     - Unknown
+     - Unknown
+   * - Unknown enable or address
+     - Output unknown, and on a write every row unknown
+     - Output unknown, and on a write every word unknown
+
+A word never written reads as X in a four-state simulator. In Verilator it
+reads as whatever ``--x-initial`` and ``--x-assign`` give, and the RAM unit
+test (``make test-ram``) builds with both set to ``unique`` so that a wrapper
+which used undefined macro output would fail.
+
+Note that the Liberty files give pins and timing only. The active-high
+enables, the mask polarity and the old-contents rule for a read and a write of
+one row are assumptions of the models, and must be checked against the
+memories that take the place of these macros in a real process.

@@ -32,10 +32,6 @@ Features not built
        equivalence check of the routed netlist, the netlist simulation
        from unknown values and the netlist simulation with upsets in each
        voted copy (review case S2) were not run.
-   * - RAM macros for layout
-     - ``cpn_ram_1r1w`` and ``cpn_ram_1p`` are behavioural arrays. Synthesis
-       treats them as black boxes. Their mapping to the ASAP7 fakeram and
-       fakeregfile macros named in ``syn/config.mk`` is not written yet.
 
 Failing tests
 -------------
@@ -66,6 +62,14 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Behaviour of the RAM macros is assumed
+     - The Liberty files of ``fakeregfile_128x64`` and ``fakeram_256x64``
+       give pins and timing only. The simulation models in ``dv/macros``
+       take the enables and the write mask as active high, return the old
+       contents for a read and a write of one register-file row at one edge,
+       and make the one-port output unknown after a write. The last is the
+       worst case, but a memory that differs in either of the first two
+       would break the wrappers. Layout with the macros placed was not run.
    * - Timing is a synthesis estimate only
      - ``make synth`` meets 3,125 ps at the slow corner on both tops, by
        the layout estimate of synthesis and with ideal clocks (the figures
