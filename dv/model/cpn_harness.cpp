@@ -232,6 +232,9 @@ void Harness::end_run() {
          static_cast<unsigned long>(tlast_errors_));
   if (tkeep_errors_)
     fail("m_axis_tkeep was not all ones in %lu words", static_cast<unsigned long>(tkeep_errors_));
+  if (tready_follows_valid_)
+    fail("s_axis_tready followed s_axis_tvalid within a cycle %lu times",
+         static_cast<unsigned long>(tready_follows_valid_));
   if (cfg_.flight())
     info("APB: %lu transfers, at most %d wait states", static_cast<unsigned long>(apb_transfers_),
          apb_max_waits_);
@@ -1312,6 +1315,8 @@ void cpn_tb_voted_poll(int* target, int* index, int* copy, int* bit_index) {
 }
 
 void cpn_tb_voted_glitch(int macro) { harness().dpi_voted_glitch(macro); }
+
+void cpn_tb_flight_ready_moved(void) { harness().dpi_flight_ready_moved(); }
 
 // Flight pins: the inputs before cpn_tb_cycle at each edge, the outputs after it
 void cpn_tb_flight_in(svBit m_axis_tlast, int m_axis_tkeep, svBit pready, int prdata,

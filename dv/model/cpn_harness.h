@@ -308,6 +308,7 @@ class Harness {
   void dpi_voted_poll(int* target, int* index, int* copy, int* bit);
   void dpi_voted_glitch(int macro);
   void dpi_flight_in(bool m_tlast, uint32_t m_tkeep, bool pready, uint32_t prdata, bool pslverr);
+  void dpi_flight_ready_moved() { ++tready_follows_valid_; }
   void dpi_flight_out(bool* s_tlast, uint32_t* s_tkeep, bool* psel, bool* penable, bool* pwrite,
                       uint32_t* paddr, uint32_t* pwdata, uint32_t* pstrb, uint32_t* pprot);
   int dpi_finish();
@@ -403,6 +404,7 @@ class Harness {
   uint64_t tlast_errors_ = 0;
   uint64_t tkeep_errors_ = 0;
   uint64_t in_stalled_offers_ = 0;
+  uint64_t tready_follows_valid_ = 0;
 
   // APB4 master: phase 0 idle, 1 setup, 2 access, as driven in the cycle now ending
   bool pready_ = false;

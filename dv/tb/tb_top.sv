@@ -91,6 +91,7 @@ module tb_top;
     output int pstrb,
     output int pprot
   );
+  import "DPI-C" function void cpn_tb_flight_ready_moved();
   import "DPI-C" function int cpn_tb_finish();
   import "DPI-C" function void cpn_tb_tck(
     input  bit tck_now,
@@ -289,6 +290,21 @@ module tb_top;
     assign port_out_data  = m_axis_tdata;
     assign tdo            = 1'b0;
     assign tdo_en         = 1'b0;
+
+    // Invert s_axis_tvalid for 1 ps at every falling edge. A registered s_axis_tready does
+    // not move. The value is put back by assignment, because a released variable would
+    // keep the forced value.
+    always @(negedge clk) begin
+      logic valid_now;
+      logic ready_now;
+      valid_now = s_axis_tvalid;
+      ready_now = s_axis_tready;
+      force s_axis_tvalid = ~valid_now;
+      #1;
+      if (s_axis_tready !== ready_now) cpn_tb_flight_ready_moved();
+      release s_axis_tvalid;
+      s_axis_tvalid = valid_now;
+    end
   end else begin : g_dut
     cpn_top_ground #(
         .CFG(CFG)

@@ -268,6 +268,13 @@ CPN_TEST(flight_apb_strobes) {
     h.check(port == 0, "PORT_CTRL reads %08x after a write with PSTRB %x", port, strobe);
   }
 
+  h.info("reads ignore PSTRB");
+  for (uint32_t strobe = 1; strobe <= 0xF; ++strobe) {
+    ApbResult id = h.apb_access({REG_ID, false, 0, strobe, 0});
+    h.check(!id.error && id.data == h.cfg().idcode, "ID read with PSTRB %x: PSLVERR %d data %08x",
+            strobe, id.error, id.data);
+  }
+
   h.info("full strobes are taken");
   h.reg_write(REG_IRQ_ENABLE, 0x5);
   h.check(h.reg_read(REG_IRQ_ENABLE) == 0x5, "IRQ_ENABLE not written with PSTRB 0xF");
