@@ -2353,8 +2353,8 @@ Read data is taken from the macro outputs through an AND-OR select whose
 one-hot select is registered with the read, so no decode sits after the macro.
 At the slow corner, read data of the packet buffer is valid about 400 ps after
 the clock edge (218 ps clock-to-output of the macro and three gates), and
-about 660 ps after it by the layout estimate of synthesis, which counts the
-select's fanout. The logic that takes read data has the rest of the cycle.
+within 700 ps of it by the layout estimate of synthesis, which counts the
+fanout of the select. The logic that takes read data has the rest of the cycle.
 In front of the macros, the address, enable and mask decode reaches the macro
 pins within 500 ps of the wrapper inputs.
 
