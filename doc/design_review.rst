@@ -78,12 +78,12 @@ Findings
      - high
      - ADD_COLUMN enables the spare for writes only. Reads switch at a later
        scrub pass (see S1).
-     - ``add_column_spares`` and ``commit_two_step`` (memory unit, at the repair bus), ``loader_scrub_restore_8`` and ``loader_scrub_bad_image_8`` (loader unit, one COMMIT to every macro in every pass), ``soft_count_and_clear_9`` and ``soft_threshold_changes_9`` (soft-repair unit)
+     - ``repair_soft_stuck_column`` and ``repair_soft_add_in_pass`` (top, flight build: a stuck column under live reads and writes with the system's memory scrub, every read checked against the testbench's copy of memory, one spare per IO), ``add_column_spares`` and ``commit_two_step`` (memory unit, at the repair bus), ``loader_scrub_restore_8`` and ``loader_scrub_bad_image_8`` (loader unit, one COMMIT to every macro in every pass), ``soft_count_and_clear_9`` and ``soft_threshold_changes_9`` (soft-repair unit)
    * - R9
      - A spare found bad is later taken as the lowest free spare.
      - medium
      - A bad spare is a disabled field whose index is all ones, never free.
-     - ``add_column_spares`` (memory unit), ``mem_mbist_spare_line_defects`` (top), ``soft_bad_spares_9`` (soft-repair unit, "no spare" reported once the good spares are taken)
+     - ``repair_soft_bad_spare`` (top, flight build: an analyzer result with a bad spare, then soft repair of three more IOs up to "no spare"), ``add_column_spares`` (memory unit), ``mem_mbist_spare_line_defects`` (top), ``soft_bad_spares_9`` (soft-repair unit, "no spare" reported once the good spares are taken)
    * - R10
      - Line defects that also hit spares are reported unrepairable where an
        exhaustive search finds a repair.

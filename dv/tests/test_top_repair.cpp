@@ -257,21 +257,33 @@ int spare_of(const RepairGeom& g, uint64_t word, uint32_t io) {
   return -1;
 }
 
-// Every accepted event is taken or lost once the wrappers and the collector are quiet
+// Every accepted event is taken or lost once the wrappers and the collector are quiet,
+// and neither count moves while no event arrives
 bool check_event_counts(MemBench& bench, const char* when) {
   Harness& h = bench.h;
   uint64_t accepted = 0;
   for (int m = 0; m < bench.macros(); ++m) accepted += bench.ecc_events_accepted(m);
   const uint64_t levels = bench.macros() <= 8 ? 1 : bench.macros() <= 64 ? 2 : 3;
+  const uint64_t at_ports = RepairHooks::instance().ecc_events();
   h.cycles((1ull << (3 * levels)) + 16 + 8);
   const uint64_t taken = h.reg_read(kEccEvents);
   const uint64_t lost = h.reg_read(kEccLost);
   h.info("%s: %llu events accepted, ECC_EVENTS %llu, ECC_LOST %llu", when,
          static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(taken),
          static_cast<unsigned long long>(lost));
-  return h.check(taken + lost == accepted, "%s: ECC_EVENTS %llu + ECC_LOST %llu, expected %llu",
-                 when, static_cast<unsigned long long>(taken), static_cast<unsigned long long>(lost),
-                 static_cast<unsigned long long>(accepted));
+  bool ok = h.check(taken + lost == accepted, "%s: ECC_EVENTS %llu + ECC_LOST %llu, expected %llu",
+                    when, static_cast<unsigned long long>(taken),
+                    static_cast<unsigned long long>(lost), static_cast<unsigned long long>(accepted));
+  h.cycles(1000);
+  const uint64_t taken_later = h.reg_read(kEccEvents);
+  const uint64_t lost_later = h.reg_read(kEccLost);
+  ok &= h.check(taken_later == taken && lost_later == lost,
+                "%s: ECC_EVENTS %llu and ECC_LOST %llu 1,000 cycles later with no event at the ports",
+                when, static_cast<unsigned long long>(taken_later),
+                static_cast<unsigned long long>(lost_later));
+  ok &= h.check(RepairHooks::instance().ecc_events() == at_ports, "%s: events at the ports while quiet",
+                when);
+  return ok;
 }
 
 }  // namespace
@@ -970,8 +982,10 @@ CPN_TEST(repair_soft_reset) {
   h.check(bench.data_errors() == 0, "no read returned anything but the written data");
 }
 
+namespace {
+
 // ECC events from every macro at once: every accepted event is taken or lost
-CPN_TEST(repair_ecc_storm) {
+void ecc_storm_case(Harness& h) {
   MemBench bench(h);
   h.set_watchdog(2000000);
   h.check(bench.boot(), "boot load ends");
@@ -1002,7 +1016,18 @@ CPN_TEST(repair_ecc_storm) {
   bench.check_repair_words("after the storms");
 }
 
-// The longest scrub pass: every one of the macros restored
+}  // namespace
+
+CPN_TEST(repair_ecc_storm) { ecc_storm_case(h); }
+
+// The same through the three collector levels of 512 macros
+CPN_TEST(repair_ecc_storm_512) {
+  if (h.check(h.cfg().num_macros == 512, "this test is for 512 macros")) ecc_storm_case(h);
+}
+
+// The longest scrub pass: every one of the macros restored. The OTP is given a new
+// image that differs in every word, so no register needs to be forced and the test
+// also runs where $assertoff is not honoured.
 CPN_TEST(repair_scrub_pass_time) {
   MemBench bench(h);
   h.set_watchdog(400000);
@@ -1010,8 +1035,9 @@ CPN_TEST(repair_scrub_pass_time) {
   std::vector<uint64_t> image = random_image(bench);
   const uint64_t ready = boot_image(bench, image);
   h.check(ready != 0, "boot load of a random image");
-  h.info("forcing every repair word away from the image");
-  for (int m = 0; m < bench.macros(); ++m) force_word(bench, m, other_word(h, bench.geom(m), image[m]));
+  std::vector<uint64_t> next(bench.macros());
+  for (int m = 0; m < bench.macros(); ++m) next[m] = other_word(h, bench.geom(m), image[m]);
+  OtpModel::instance().set_image(build_otp_image(next));
 
   // Time the pass from its first OTP request to its end, which is I + 2 cycles before
   // the next pass's first request
@@ -1042,6 +1068,8 @@ CPN_TEST(repair_scrub_pass_time) {
 
   // every macro restored, the second pass found nothing
   ScrubPass pass = model_pass(bench);
+  h.check(pass.restored.size() == static_cast<size_t>(bench.macros()), "model restored %zu of %d macros",
+          pass.restored.size(), bench.macros());
   passes.wait_pass(1, 0);
   model_pass(bench);
   bench.check_repair_words("after the passes");
