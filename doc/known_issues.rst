@@ -112,7 +112,8 @@ Weaknesses
        and both keep their waivers in ``dv/mutants/mutants.csv``. M17 is
        proved equivalent to the RTL by ``dv/formal/prove_mutant.py``
        (SymbiYosys, unbounded). M06 is argued from the code only, because
-       its proof did not finish (see the waiver).
+       its proof on a one-node network found no difference within 10
+       cycles of reset but did not finish within 45 minutes.
    * - Soft-repair table under heavy noise
      - The table has 16 entries. When it is full, an event for a new column
        lowers every count by one and is dropped, so a failing column that
