@@ -49,11 +49,12 @@ def run_row(row, root, timeout, jobs, opt):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that edits above it have moved, if its text is unique
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        # Follow a line that edits above it have moved: the nearest line of the same text
+        matches = sorted((abs(i - index), i) for i, text in enumerate(lines)
+                         if text.strip() == row["old"])
+        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
             return row, "line-gone", ""
-        index = matches[0]
+        index = matches[0][1]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:

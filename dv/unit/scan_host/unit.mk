@@ -14,6 +14,9 @@ SCAN_HOST_b8 := 8 7 1 23
 
 scan_host_word = $(word $(2),$(SCAN_HOST_$(1)))
 
+# Every build runs its cases in a few seconds at -O1, so its C++ is not optimized
+SCAN_HOST_OPT = $(call verilator_opt,-O0)
+
 .PRECIOUS: $(SCAN_HOST_DIR)/%/Vtb_scan_host
 
 $(SCAN_HOST_DIR)/%/Vtb_scan_host: $(SCAN_HOST_SOURCES)
@@ -23,7 +26,7 @@ $(SCAN_HOST_DIR)/%/Vtb_scan_host: $(SCAN_HOST_SOURCES)
 	  -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  +define+TB_BUS=$(call scan_host_word,$*,1) +define+TB_CHANNELS=$(call scan_host_word,$*,2) \
 	  +define+TB_DEPTH=$(call scan_host_word,$*,3) \
-	  --top-module tb_scan_host -Mdir $(@D) $(VERILATOR_OPT) $(VERILATOR_JOBS) $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
+	  --top-module tb_scan_host -Mdir $(@D) $(SCAN_HOST_OPT) $(VERILATOR_JOBS) $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -30 $(@D)/build.log; exit 1)
 
 $(SCAN_HOST_DIR)/%.log: $(SCAN_HOST_DIR)/%/Vtb_scan_host

@@ -8,14 +8,16 @@ SCAN_NET_SOURCES := rtl/common/cpn_pkg.sv rtl/common/cpn_fifo.sv rtl/common/cpn_
   rtl/net/cpn_resp_merger.sv rtl/net/cpn_scan_net.sv \
   dv/unit/scan_net/scan_model_pkg.sv dv/unit/scan_net/tb_scan_net.sv
 
-# name: nodes bus channels depth seed, then the C++ optimization (the 64-node
-# build compiles much faster without it and still runs in seconds)
+# name: nodes bus channels depth seed
 SCAN_NET_BUILDS := n4_b32 n3_b8 n2_b16 n1_b32 n64_b32
-SCAN_NET_n4_b32 := 4 32 8 8 11 1
-SCAN_NET_n3_b8 := 3 8 32 4 12 1
-SCAN_NET_n2_b16 := 2 16 1 2 13 1
-SCAN_NET_n1_b32 := 1 32 32 16 14 1
-SCAN_NET_n64_b32 := 64 32 2 16 15 0
+SCAN_NET_n4_b32 := 4 32 8 8 11
+SCAN_NET_n3_b8 := 3 8 32 4 12
+SCAN_NET_n2_b16 := 2 16 1 2 13
+SCAN_NET_n1_b32 := 1 32 32 16 14
+SCAN_NET_n64_b32 := 64 32 2 16 15
+
+# Every build runs its cases in about two seconds at -O1, so its C++ is not optimized
+SCAN_NET_OPT = $(call verilator_opt,-O0)
 
 scan_net_word = $(word $(2),$(SCAN_NET_$(1)))
 
@@ -29,7 +31,7 @@ $(SCAN_NET_DIR)/%/Vtb_scan_net: $(SCAN_NET_SOURCES)
 	  +define+TB_NODES=$(call scan_net_word,$*,1) +define+TB_BUS=$(call scan_net_word,$*,2) \
 	  +define+TB_CHANNELS=$(call scan_net_word,$*,3) +define+TB_DEPTH=$(call scan_net_word,$*,4) \
 	  --top-module tb_scan_net -Mdir $(@D) $(VERILATOR_JOBS) \
-	  $(call verilator_opt,$(if $(filter 0,$(call scan_net_word,$*,6)),-O0,$(VERILATOR_OPT_FAST))) $(SCAN_NET_SOURCES) > $(@D)/build.log 2>&1 \
+	  $(SCAN_NET_OPT) $(SCAN_NET_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -30 $(@D)/build.log; exit 1)
 
 $(SCAN_NET_DIR)/%.log: $(SCAN_NET_DIR)/%/Vtb_scan_net
