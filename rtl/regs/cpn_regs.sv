@@ -319,25 +319,25 @@ module cpn_regs
   // Scrub and soft-repair status
   // ---------------------------------------------------------------------------
 
-  logic [           1:0] scrub_last;
-  logic [  PASSES_W-1:0] scrub_passes;
-  logic [MISMATCH_W-1:0] mismatch_count;
-  logic [   MACRO_W-1:0] mismatch_first;
-  logic [MISMATCH_W-1:0] mismatch_base;
-  logic                  mismatch_clear;
-  logic                  no_spare_flag;
-  logic [   MACRO_W-1:0] no_spare_macro;
-  logic [          11:0] no_spare_col;
-  logic                  soft_counts_clear;
-  logic [SOFT_COUNT_W-1:0] soft_count[4];
+  logic [             1:0] scrub_last;
+  logic [    PASSES_W-1:0] scrub_passes;
+  logic [  MISMATCH_W-1:0] mismatch_count;
+  logic [     MACRO_W-1:0] mismatch_first;
+  logic [  MISMATCH_W-1:0] mismatch_base;
+  logic                    mismatch_clear;
+  logic                    no_spare_flag;
+  logic [     MACRO_W-1:0] no_spare_macro;
+  logic [            11:0] no_spare_col;
+  logic                    soft_counts_clear;
+  logic [SOFT_COUNT_W-1:0] soft_count        [4];
   logic [             3:0] soft_count_event;
-  logic                  events_clear;
-  logic                  lost_clear;
-  logic [ECC_COUNT_W-1:0] ecc_events;
-  logic [ECC_COUNT_W-1:0] ecc_lost;
-  logic [ECC_COUNT_W-1:0] events_base;
-  logic [ECC_COUNT_W-1:0] lost_base;
-  logic [  ECC_COUNT_W:0] lost_sum;
+  logic                    events_clear;
+  logic                    lost_clear;
+  logic [ ECC_COUNT_W-1:0] ecc_events;
+  logic [ ECC_COUNT_W-1:0] ecc_lost;
+  logic [ ECC_COUNT_W-1:0] events_base;
+  logic [ ECC_COUNT_W-1:0] lost_base;
+  logic [   ECC_COUNT_W:0] lost_sum;
 
   assign mismatch_clear = do_write && offset == REG_SCRUB_MISMATCH;
   assign soft_counts_clear = do_write && offset == REG_SOFT_COUNTS;

@@ -551,8 +551,7 @@ module cpn_repair_loader
       request_addr
   ) + 1'b1)
   else $error("cpn_repair_loader: OTP address not advanced by its grant");
-  assert property (@(posedge clk) disable iff (!rst_n) !request_taken && !read_start |=>
-      $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !request_taken && !read_start |=> $stable(
       request_addr
   ))
   else $error("cpn_repair_loader: OTP address moved without a grant");

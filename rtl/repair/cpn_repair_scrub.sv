@@ -7,29 +7,29 @@ module cpn_repair_scrub
     localparam int IMAGE_DEPTH = (CFG.num_macros > 1) ? CFG.num_macros : 2,
     localparam int IMAGE_ADDR_W = $clog2(IMAGE_DEPTH)
 ) (
-    input  logic                                clk,
+    input  logic                           clk,
     // Assertions read the reset in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                rst_n,
+    input  logic                           rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                repair_ready,
-    input  logic             [            31:0] interval,
-    output logic                                read_start,
-    input  logic                                image_valid,
-    input  logic                                image_clean,
-    output logic                                ram_en,
-    output logic             [IMAGE_ADDR_W-1:0] ram_addr,
-    input  logic             [            63:0] ram_data,
-    output logic                                rb_valid,
-    input  logic                                rb_ready,
-    output cpn_rb_req_t                         rb_req,
-    input  logic                                rb_rsp_valid,
-    input  cpn_rb_rsp_t                         rb_rsp,
-    output logic                                busy,
-    output logic                                pass_end,
-    output logic                                pass_bad,
-    output logic                                restored,
-    output logic             [     MACRO_W-1:0] restored_macro
+    input  logic                           repair_ready,
+    input  logic        [            31:0] interval,
+    output logic                           read_start,
+    input  logic                           image_valid,
+    input  logic                           image_clean,
+    output logic                           ram_en,
+    output logic        [IMAGE_ADDR_W-1:0] ram_addr,
+    input  logic        [            63:0] ram_data,
+    output logic                           rb_valid,
+    input  logic                           rb_ready,
+    output cpn_rb_req_t                    rb_req,
+    input  logic                           rb_rsp_valid,
+    input  cpn_rb_rsp_t                    rb_rsp,
+    output logic                           busy,
+    output logic                           pass_end,
+    output logic                           pass_bad,
+    output logic                           restored,
+    output logic        [     MACRO_W-1:0] restored_macro
 );
 
   localparam int M = int'(CFG.num_macros);
@@ -50,36 +50,36 @@ module cpn_repair_scrub
     cpn_repair_word_t   word;
   } restore_t;
 
-  pass_e                        state;
-  logic  [                31:0] idle_count;
-  logic                         due;
-  logic                         image_bad;
+  pass_e                                  state;
+  logic             [               31:0] idle_count;
+  logic                                   due;
+  logic                                   image_bad;
 
   // Request issue
-  logic  [         INDEX_W-1:0] read_index;
-  logic  [         INDEX_W-1:0] commit_index;
-  logic  [ RESTORE_COUNT_W-1:0] reads_open;
-  logic                         out_free;
-  logic                         load_restore;
-  logic                         load_read;
-  logic                         load_commit;
-  logic                         reads_left;
-  logic                         commits_left;
-  logic                         compare_done;
+  logic             [        INDEX_W-1:0] read_index;
+  logic             [        INDEX_W-1:0] commit_index;
+  logic             [RESTORE_COUNT_W-1:0] reads_open;
+  logic                                   out_free;
+  logic                                   load_restore;
+  logic                                   load_read;
+  logic                                   load_commit;
+  logic                                   reads_left;
+  logic                                   commits_left;
+  logic                                   compare_done;
 
   // Compare pipeline
-  logic                         read_answer;
-  logic                         compare_valid;
-  logic  [         MACRO_W-1:0] compare_macro;
-  cpn_repair_word_t             compare_word;
-  logic                         compare_modified;
-  logic                         compare_push;
-  logic                         restore_ready;
-  logic                         restore_valid;
-  restore_t                     restore_head;
-  restore_t                     restore_entry;
-  logic  [ RESTORE_COUNT_W-1:0] restore_count;
-  logic                         last_commit_answer;
+  logic                                   read_answer;
+  logic                                   compare_valid;
+  logic             [        MACRO_W-1:0] compare_macro;
+  cpn_repair_word_t                       compare_word;
+  logic                                   compare_modified;
+  logic                                   compare_push;
+  logic                                   restore_ready;
+  logic                                   restore_valid;
+  restore_t                               restore_head;
+  restore_t                               restore_entry;
+  logic             [RESTORE_COUNT_W-1:0] restore_count;
+  logic                                   last_commit_answer;
 
   // Count idle cycles from the end of the boot load or the last pass
   assign due = interval != '0 && idle_count >= interval;
@@ -222,7 +222,7 @@ module cpn_repair_scrub
   end
 
   // Queue a RESTORE for an unmodified macro whose word differs
-  assign compare_push = compare_valid && !compare_modified && ram_data != compare_word;
+  assign compare_push  = compare_valid && !compare_modified && ram_data != compare_word;
   assign restore_entry = '{macro: compare_macro, word: ram_data};
 
   cpn_fifo #(

@@ -9,28 +9,28 @@ module cpn_soft_repair
     localparam int COL_W = 12,
     localparam int LOST_SUM_W = MACRO_W + 1
 ) (
-    input  logic                         clk,
+    input  logic                          clk,
     // Assertions read the reset in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                         rst_n,
+    input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic        [           7:0] threshold,
-    input  logic                         clear,
-    input  logic                         ecc_valid    [M],
-    input  logic        [EVENT_COL_W-1:0] ecc_col      [M],
-    output logic                         ecc_ready    [M],
-    input  logic                         ecc_lost     [M],
-    output logic                         rb_valid,
-    input  logic                         rb_ready,
-    output cpn_rb_req_t                  rb_req,
-    input  logic                         rb_rsp_valid,
-    input  cpn_rb_rsp_t                  rb_rsp,
-    output logic                         event_taken,
-    output logic                         event_dropped,
+    input  logic        [            7:0] threshold,
+    input  logic                          clear,
+    input  logic                          ecc_valid      [M],
+    input  logic        [EVENT_COL_W-1:0] ecc_col        [M],
+    output logic                          ecc_ready      [M],
+    input  logic                          ecc_lost       [M],
+    output logic                          rb_valid,
+    input  logic                          rb_ready,
+    output cpn_rb_req_t                   rb_req,
+    input  logic                          rb_rsp_valid,
+    input  cpn_rb_rsp_t                   rb_rsp,
+    output logic                          event_taken,
+    output logic                          event_dropped,
     output logic        [ LOST_SUM_W-1:0] lost_count,
-    output logic                         answer_ok,
-    output logic                         answer_already,
-    output logic                         answer_no_spare,
+    output logic                          answer_ok,
+    output logic                          answer_already,
+    output logic                          answer_no_spare,
     output logic        [    MACRO_W-1:0] answer_macro,
     output logic        [      COL_W-1:0] answer_col
 );
@@ -88,41 +88,41 @@ module cpn_soft_repair
   endfunction
 
   // Stage registers; level 0 is the wrappers
-  logic                                slot_valid   [LEVELS+1][M];
-  column_t                             slot         [LEVELS+1][M];
+  logic                        slot_valid  [LEVELS+1] [M];
+  column_t                     slot        [LEVELS+1] [M];
   // Split per element, since each stage reads its own take and drives its children's
-  logic                                slot_take    [LEVELS+1][M]  /* verilator split_var */;
+  logic                        slot_take   [LEVELS+1] [M]  /* verilator split_var */;
 
   // Table
-  logic                                table_take;
-  column_t                             incoming;
-  logic        [         ENTRIES-1:0]  entry_valid;
-  column_t                             entry        [ENTRIES];
-  logic        [         COUNT_W-1:0]  entry_count  [ENTRIES];
-  logic        [         ENTRIES-1:0]  entry_hit;
-  logic        [         ENTRIES-1:0]  entry_reach;
-  logic        [         ENTRIES-1:0]  entry_free;
-  logic        [         ENTRIES-1:0]  first_free;
-  logic                                counting;
-  logic                                table_full;
-  logic                                reached;
-  logic                                dropping;
+  logic                        table_take;
+  column_t                     incoming;
+  logic    [      ENTRIES-1:0] entry_valid;
+  column_t                     entry       [ ENTRIES];
+  logic    [      COUNT_W-1:0] entry_count [ ENTRIES];
+  logic    [      ENTRIES-1:0] entry_hit;
+  logic    [      ENTRIES-1:0] entry_reach;
+  logic    [      ENTRIES-1:0] entry_free;
+  logic    [      ENTRIES-1:0] first_free;
+  logic                        counting;
+  logic                        table_full;
+  logic                        reached;
+  logic                        dropping;
 
   // ADD_COLUMN queue and the requests in flight
-  logic                                queue_push;
-  logic                                queue_ready;
-  logic                                queue_valid;
-  column_t                             queue_head;
-  logic        [   QUEUE_COUNT_W-1:0]  queue_count;
-  logic                                granted;
-  logic                                sent_ready;
-  logic                                sent_valid;
-  column_t                             sent_head;
-  logic        [    SENT_COUNT_W-1:0]  sent_count;
-  logic                                answer;
+  logic                        queue_push;
+  logic                        queue_ready;
+  logic                        queue_valid;
+  column_t                     queue_head;
+  logic    [QUEUE_COUNT_W-1:0] queue_count;
+  logic                        granted;
+  logic                        sent_ready;
+  logic                        sent_valid;
+  column_t                     sent_head;
+  logic    [ SENT_COUNT_W-1:0] sent_count;
+  logic                        answer;
 
   // Lost-event sums, one tree level per stage
-  logic        [      LOST_SUM_W-1:0]  lost_sum     [LEVELS+1][M];
+  logic    [   LOST_SUM_W-1:0] lost_sum    [LEVELS+1] [M];
 
   for (genvar m = 0; m < M; m++) begin : g_leaf
     assign slot_valid[0][m] = ecc_valid[m];
@@ -138,15 +138,18 @@ module cpn_soft_repair
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     for (genvar n = 0; n < M; n++) begin : g_node
       if (n < level_nodes(level)) begin : g_used
-        localparam int CHILDREN = (level_nodes(level - 1) - n * FANOUT < FANOUT) ?
-            level_nodes(level - 1) - n * FANOUT : FANOUT;
+        localparam int CHILDREN = (level_nodes(
+            level - 1
+        ) - n * FANOUT < FANOUT) ? level_nodes(
+            level - 1
+        ) - n * FANOUT : FANOUT;
 
-        logic [  FANOUT-1:0] child_valid;
-        logic [ GRANT_W-1:0] last_grant;
-        logic [ GRANT_W-1:0] grant;
-        logic                accept;
-        column_t             picked;
-        logic [LOST_SUM_W-1:0] lost_total;
+        logic    [    FANOUT-1:0] child_valid;
+        logic    [   GRANT_W-1:0] last_grant;
+        logic    [   GRANT_W-1:0] grant;
+        logic                     accept;
+        column_t                  picked;
+        logic    [LOST_SUM_W-1:0] lost_total;
 
         // Take one child whenever the stage register is free or being emptied
         assign accept = !slot_valid[level][n] || slot_take[level][n];
@@ -195,7 +198,8 @@ module cpn_soft_repair
         // Add up the losses of the children
         always_comb begin
           lost_total = '0;
-          for (int c = 0; c < CHILDREN; c++) lost_total = lost_total + lost_sum[level-1][n*FANOUT+c];
+          for (int c = 0; c < CHILDREN; c++)
+          lost_total = lost_total + lost_sum[level-1][n*FANOUT+c];
         end
 
         always_ff @(posedge clk or negedge rst_n) begin
@@ -263,9 +267,9 @@ module cpn_soft_repair
   // Look the column up in every entry at once
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      entry_hit[i] = entry_valid[i] && entry[i] == incoming;
+      entry_hit[i]   = entry_valid[i] && entry[i] == incoming;
       entry_reach[i] = entry_hit[i] && 9'(entry_count[i]) + 9'd1 >= 9'(threshold);
-      entry_free[i] = !entry_valid[i];
+      entry_free[i]  = !entry_valid[i];
     end
   end
 
@@ -338,7 +342,7 @@ module cpn_soft_repair
 
   // Keep the column of every granted request for its answer
   assign granted = rb_valid && rb_ready;
-  assign answer = rb_rsp_valid && rb_rsp.src == RB_SRC_SOFT && rb_rsp.op == RB_ADD_COLUMN;
+  assign answer  = rb_rsp_valid && rb_rsp.src == RB_SRC_SOFT && rb_rsp.op == RB_ADD_COLUMN;
 
   cpn_fifo #(
       .T(column_t),
@@ -402,8 +406,7 @@ module cpn_soft_repair
   // Table invariants
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_hit))
   else $error("cpn_soft_repair: column held by two entries");
-  assert property (@(posedge clk) disable iff (!rst_n) counting && entry_hit != '0 |->
-      !dropping)
+  assert property (@(posedge clk) disable iff (!rst_n) counting && entry_hit != '0 |-> !dropping)
   else $error("cpn_soft_repair: hit counted as dropped");
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry_check
