@@ -14,7 +14,8 @@ RS_SOURCES := \
 	rtl/rs/cpn_rs_chien.sv \
 	rtl/rs/cpn_rs_dec.sv \
 	rtl/rs/cpn_rs_enc.sv \
-	$(RS_UNIT_DIR)/tb_cpn_rs.sv
+	$(RS_UNIT_DIR)/tb_cpn_rs.sv \
+	$(MACRO_SOURCES)
 
 UNIT_TESTS += test-rs
 
