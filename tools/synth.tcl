@@ -69,7 +69,9 @@ read_sdc $opt(sdc)
 # Build for a share of the period only. With the whole period, synthesis
 # trades every spare picosecond for area by the estimate, and the wide nets
 # that layout buffers later leave paths short of the clock with ideal clocks.
-set_layout_estimate -figures [list aim $opt(aim)]
+# Build the buffer trees of nets to register and macro pins here, and keep
+# them, for the same reason.
+set_layout_estimate -figures [list aim $opt(aim) pin_trees 4 hand_over 0]
 synthesize -effort $opt(effort) -goal $opt(goal) -removed $opt(out)/removed.txt
 
 # Write the netlist and reports
