@@ -54,18 +54,19 @@ include tools/tools.mk
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(GROUND_TOP) -f $(GROUND_F) $(MACRO_SOURCES)
 
-# Synthesis of both tops at the ASAP7 slow corner (SS, RVT). Every RAM
-# wrapper holds more than 4,096 bits and becomes a macro in layout, so it is a
-# black box here. FLOW_HOME is the OpenROAD-flow-scripts folder that holds the
-# ASAP7 platform.
+# Synthesis of both tops at the ASAP7 slow corner (SS, RVT). The RAM wrappers
+# tile the fakeregfile and fakeram macros, whose Liberty files come last,
+# because the first file sets the time unit. FLOW_HOME is the
+# OpenROAD-flow-scripts folder that holds the ASAP7 platform.
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_FLIGHT_F := rtl/flight.f
 SYNTH_FLIGHT_TOP := cpn_top_flight
 SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-  SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
-SYNTH_BLACKBOXES := cpn_ram_1r1w cpn_ram_1p
+  SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib) \
+  $(addprefix $(ASAP7_LIB_DIR)/,fakeregfile_128x64.lib fakeram_256x64.lib)
+SYNTH_BLACKBOXES :=
 
 .PHONY: help lint lint-verilator lint-slang elab test mutants mutants-check model synth
 
