@@ -1040,10 +1040,13 @@ CPN_TEST(repair_scrub_pass_time) {
   OtpModel::instance().set_image(build_otp_image(next));
 
   // Time the pass from its first OTP request to its end, which is I + 2 cycles before
-  // the next pass's first request
-  const uint32_t interval = static_cast<uint32_t>(h.cycle() - ready) + 1000;
+  // the next pass's first request. A short interval written during the pass applies
+  // from its end.
+  const uint32_t interval = static_cast<uint32_t>(h.cycle() - ready) + 200;
+  const uint32_t next_interval = 50;
   h.reg_write(kScrubInterval, interval);
   if (!passes.wait_pass(0, interval + 1000, false)) return;
+  h.reg_write(kScrubInterval, next_interval);
   const uint64_t deadline = passes.start(0) + 4 * passes.bound();
   bool busy = true;
   while (busy && h.cycle() < deadline) busy = scrub_status(h).busy;
@@ -1052,9 +1055,11 @@ CPN_TEST(repair_scrub_pass_time) {
                static_cast<unsigned long long>(4 * passes.bound()))) {
     return;
   }
-  if (!passes.wait_pass(1, interval + 1000, false)) return;
+  ScrubPass pass = model_pass(bench);
+  bench.check_repair_words("after the pass");
+  if (!passes.wait_pass(1, next_interval + 1000, false)) return;
   h.reg_write(kScrubInterval, 0);
-  const uint64_t end = passes.start(1) - interval - 2;
+  const uint64_t end = passes.start(1) - next_interval - 2;
   const uint64_t took = end - passes.start(0);
   const uint64_t specified = bench.macros() == 512 ? kPassBound512 : passes.bound();
   std::printf("Scrub pass: %llu cycles for %d macros with every macro restored (at most %llu)\n",
@@ -1066,13 +1071,9 @@ CPN_TEST(repair_scrub_pass_time) {
   h.check(took <= specified, "pass of %llu cycles, at most %llu",
           static_cast<unsigned long long>(took), static_cast<unsigned long long>(specified));
 
-  // every macro restored, the second pass found nothing
-  ScrubPass pass = model_pass(bench);
+  // every macro restored, from macro 0
   h.check(pass.restored.size() == static_cast<size_t>(bench.macros()), "model restored %zu of %d macros",
           pass.restored.size(), bench.macros());
-  passes.wait_pass(1, 0);
-  model_pass(bench);
-  bench.check_repair_words("after the passes");
   const uint32_t mismatch = h.reg_read(kScrubMismatch);
   h.check((mismatch & 0xFFFF) == pass.restored.size() && (mismatch >> 16 & 0x1FF) == 0,
           "SCRUB_MISMATCH %08x after restoring %zu macros from macro 0", mismatch,
