@@ -66,6 +66,11 @@ module cpn_pkt_buf
   logic                             out_fifo_ready;
   logic          [ OUT_COUNT_W-1:0] out_count;
   logic                             room;
+  // A copy of the write pointer drives the RAM alone, so the pointer
+  // arithmetic does not wait on the buffer tree of the macros' write masks.
+  // Synthesis must keep it apart from its twin.
+  (* keep = "true" *)
+  logic          [      ADDR_W-1:0] ram_write_addr;
 
   // Payload RAM
   cpn_ram_1r1w #(
@@ -74,7 +79,7 @@ module cpn_pkt_buf
   ) u_ram (
       .clk(clk),
       .write_en(write_valid),
-      .write_addr(write_ptr[ADDR_W-1:0]),
+      .write_addr(ram_write_addr),
       .write_data(write_data),
       .read_en(issue && !issue_empty),
       .read_addr(read_ptr[ADDR_W-1:0]),
@@ -91,6 +96,12 @@ module cpn_pkt_buf
       else if (write_valid) write_ptr <= write_ptr + PTR_W'(1);
       if (commit) commit_ptr <= write_ptr;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ram_write_addr <= '0;
+    else if (rollback) ram_write_addr <= commit_ptr[ADDR_W-1:0];
+    else if (write_valid) ram_write_addr <= write_ptr[ADDR_W-1:0] + ADDR_W'(1);
   end
 
   assign used = write_ptr - read_ptr;
@@ -189,6 +200,8 @@ module cpn_pkt_buf
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && !issue_empty |-> read_ptr != commit_ptr)
   else $error("cpn_pkt_buf: read passed the commit pointer");
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write_addr == write_ptr[ADDR_W-1:0])
+  else $error("cpn_pkt_buf: RAM write address left the write pointer");
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> used != PTR_W'(DEPTH))
   else $error("cpn_pkt_buf: write into a full buffer");
   assert property (@(posedge clk) disable iff (!rst_n)
