@@ -87,10 +87,12 @@ Weaknesses
        the layout estimate of synthesis and with ideal clocks (the figures
        are in the README). No layout was run, so neither figure is a
        sign-off result, and hold is not timed. Synthesis builds for 0.8 of
-       the period, since at the full period it trades all spare time for
-       area and paths through wide nets then miss the clock with ideal
-       clocks. The slack with ideal clocks moves by up to about 200 ps
-       between runs after small RTL changes.
+       the period and builds the buffer trees of the nets to macro pins
+       itself. At the full period it trades all spare time for area, and
+       without those trees the write-mask nets of the RAM macros miss the
+       clock by up to 4.9 ns with ideal clocks, which layout would repair.
+       The slack with ideal clocks moves by up to about 200 ps between runs
+       after small RTL changes.
    * - Random-start simulation in Verilator
      - An asynchronous reset whose net starts low has no falling edge in
        Verilator, so flops behind it are cleared only by the first clock
