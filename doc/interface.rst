@@ -1864,11 +1864,10 @@ Collecting events
 
 The wrappers are grouped eight to a collector stage, and the stages form a
 tree of L levels (L = 1 up to 8 macros, 2 up to 64 and 3 up to 512). Each
-stage holds one event and takes from its inputs round robin, so every
-wrapper gets the same share, and the table takes at most one event per
-cycle. While the ADD_COLUMN queue has room, an event held by a wrapper is
-taken within 8^L cycles (512 cycles at 512 macros), whatever the other
-wrappers do.
+stage holds one event and takes from its inputs round robin, so no wrapper
+is starved, and the table takes at most one event per cycle. While the
+ADD_COLUMN queue has room, an event held by a wrapper is taken within 8^L
+cycles (512 cycles at 512 macros), whatever the other wrappers do.
 
 An event that arrives at a wrapper whose held event is not taken in that
 cycle is lost (ECC events). Soft repair counts the events it takes in
@@ -1901,8 +1900,9 @@ queues an ADD_COLUMN of macro m for IO ``c / X`` (X the macro's column mux)
 and frees the entry, so a count never passes T and never wraps. For a spare
 column in use, ``c / X`` is W + j, which the wrapper answers with "no spare".
 After a write that lowers T, an entry that already holds T or more events
-queues its ADD_COLUMN at its next event. Step 4 keeps every column that
-brings more than one in 17 of the table's events.
+queues its ADD_COLUMN at its next event. Because step 4 drops the event and
+lowers 16 counts at once, a column that brings more than one in 17 of the
+events the table takes between two clears is never dropped by it.
 
 Every entry is freed at the end of every scrub pass, clean or bad. Events
 still held by a wrapper or the collector at that moment are counted afresh

@@ -59,6 +59,13 @@ module cpn_soft_repair
     return (M + span - 1) / span;
   endfunction
 
+  // Inputs of stage n of a level; the last stage of a level may have fewer
+  function automatic int child_count(input int level, input int n);
+    int left;
+    left = level_nodes(level - 1) - n * FANOUT;
+    return (left < FANOUT) ? left : FANOUT;
+  endfunction
+
   // Column mux of a macro as a shift, from the configuration
   function automatic logic [2:0] mux_shift(input logic [MACRO_W-1:0] macro);
     logic [2:0] shift;
@@ -138,11 +145,7 @@ module cpn_soft_repair
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     for (genvar n = 0; n < M; n++) begin : g_node
       if (n < level_nodes(level)) begin : g_used
-        localparam int CHILDREN = (level_nodes(
-            level - 1
-        ) - n * FANOUT < FANOUT) ? level_nodes(
-            level - 1
-        ) - n * FANOUT : FANOUT;
+        localparam int CHILDREN = child_count(level, n);
 
         logic    [    FANOUT-1:0] child_valid;
         logic    [   GRANT_W-1:0] last_grant;
@@ -198,8 +201,9 @@ module cpn_soft_repair
         // Add up the losses of the children
         always_comb begin
           lost_total = '0;
-          for (int c = 0; c < CHILDREN; c++)
-          lost_total = lost_total + lost_sum[level-1][n*FANOUT+c];
+          for (int c = 0; c < CHILDREN; c++) begin
+            lost_total = lost_total + lost_sum[level-1][n*FANOUT+c];
+          end
         end
 
         always_ff @(posedge clk or negedge rst_n) begin
