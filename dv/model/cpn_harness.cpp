@@ -99,6 +99,7 @@ void Harness::dpi_start(const std::string& test, uint32_t seed) {
   rng_.seed(seed * 0x9E3779B97F4A7C15ull + 1);
   repair_words_.assign(cfg_.num_macros, 0);
   resp_rs_ = cfg_.flight();
+  trace_tx_ = getenv("CPN_TRACE_TX") != nullptr;
   if (cfg_.flight()) {
     // Gaps on both streams by default in the flight build
     in_valid_probability_ = 0.85;
@@ -382,6 +383,10 @@ int Harness::send(const TxPacket& packet) {
       word.keep = static_cast<uint32_t>(random(15));
     in_queue_.push_back(word);
   }
+  if (trace_tx_)
+    info("transmission %d: %s seq %u, RS %d t %d, %zu port words", record.id,
+         type_name(record.header.type), record.header.seq, record.header.rs, record.header.t,
+         record.words.size());
   records_.push_back(std::move(record));
   records_.back().words.clear();
   records_.back().words.shrink_to_fit();
@@ -489,6 +494,13 @@ std::optional<std::vector<uint32_t>> Harness::request_status(uint64_t max_cycles
                               max_cycles, "a STATUS response");
   if (!packet) return std::nullopt;
   return packet->payload;
+}
+
+void Harness::forget_responses() {
+  link_->forget_expected();
+  parser_.reset();
+  responses_.clear();
+  resync_response_seq_ = true;
 }
 
 void Harness::on_repair_word(std::function<void(int, uint64_t, uint64_t)> hook) {
@@ -851,6 +863,7 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
                        bool* rst_n, bool* tp_in_valid, uint32_t* tp_in_data, bool* tp_out_ready,
                        bool* func_traffic) {
   in_ready_ = tp_in_ready;
+  out_valid_ = tp_out_valid;
   repair_ready_ = repair_ready;
   irq_unrepairable_ = irq_unrepairable;
   irq_uncorrectable_ = irq_uncorrectable;

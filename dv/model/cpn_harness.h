@@ -222,6 +222,9 @@ class Harness {
   uint64_t egress_words() const { return out_words_; }
   // Takes the next response's sequence number as it comes, after responses were discarded
   void resync_response_seq() { resync_response_seq_ = true; }
+  // While PORT_CTRL.ABORT is set: the responses on their way are discarded by the DUT, so
+  // the model stops expecting them and a partly seen response is dropped
+  void forget_responses();
 
   // Flight ports. RS of packets sent without RS (0 picks t at random for each packet),
   // and counts of the stream checks at the master and slave.
@@ -249,6 +252,7 @@ class Harness {
   bool irq_uncorrectable() const { return irq_uncorrectable_; }
   bool irq_scrub_mismatch() const { return irq_scrub_mismatch_; }
   bool in_ready() const { return in_ready_; }
+  bool out_valid() const { return out_valid_; }  // egress valid before this edge
   uint64_t repair_word(int macro) const { return repair_words_.at(macro); }
   void on_repair_word(std::function<void(int macro, uint64_t before, uint64_t after)> hook);
 
@@ -396,6 +400,9 @@ class Harness {
   uint32_t out_data_prev_ = 0;
   uint64_t egress_valid_drops_ = 0;
 
+  // Every transmission is printed when CPN_TRACE_TX is set in the environment
+  bool trace_tx_ = false;
+
   // Flight stream pins and checks
   int flight_t_ = 0;
   bool out_last_ = false;
@@ -424,6 +431,7 @@ class Harness {
 
   // Status
   bool in_ready_ = false;
+  bool out_valid_ = false;
   bool repair_ready_ = false;
   bool irq_unrepairable_ = false;
   bool irq_uncorrectable_ = false;

@@ -72,6 +72,11 @@ class LinkModel {
   // dropped with cause ABORTED, and its ERROR follows the clear. Returns true if one was.
   bool abort_packet();
   void abort_cleared();
+  // Responses cut by PORT_CTRL.ABORT are no longer expected
+  void forget_expected() {
+    drops_.clear();
+    ordered_.clear();
+  }
   size_t outstanding() const { return drops_.size() + ordered_.size(); }
   std::string outstanding_text() const;
   bool in_packet() const { return state_ != State::Hunt || window_.size() > 0; }

@@ -582,3 +582,201 @@ CPN_TEST(flight_software) {
   }
   h.reg_write(REG_IRQ_ENABLE, 0);
 }
+
+// Every port fault of both builds at random, with gaps on both streams and register reads
+// between the packets
+CPN_TEST(flight_fault_mix) {
+  ScanSession scan(h);
+  setup_network(scan, 10, true);
+  scan.finish(100000);
+  clear_counters(h);
+  h.set_egress_ready_probability(0.6);
+  auto mutate = [&](TxPacket& packet) {
+    packet.ack_req = h.chance(0.2);
+    packet.rs = true;
+    packet.t = 1 + static_cast<int>(h.random(16));
+    const int words = port_words(static_cast<int>(packet.payload.size()), packet.t);
+    switch (h.random(12)) {
+      case 0:
+        packet.flip_header_bits = {static_cast<int>(h.random(64))};
+        break;
+      case 1:
+        packet.flip_body_bits = {static_cast<int>(h.random(32 * (packet.payload.size() + 1)))};
+        break;
+      case 2:
+        packet.seq_error = 1 + static_cast<int>(h.random(50));
+        break;
+      case 3:
+        packet.rs_errors_per_codeword = packet.t + 1 + static_cast<int>(h.random(3));
+        break;
+      case 4:
+        packet.truncate_words = 1 + static_cast<int>(h.random(words - 1));
+        break;
+      case 5:
+        packet.extra_words = 1 + static_cast<int>(h.random(8));
+        break;
+      case 6:
+        packet.keep_partial_words = {static_cast<int>(h.random(words))};
+        break;
+      case 7:
+        packet.rs_clear = true;
+        break;
+      case 8:
+        // Two faults in one packet, decided by the order of causes
+        packet.keep_partial_words = {static_cast<int>(h.random(words))};
+        packet.truncate_words = 2 + static_cast<int>(h.random(words - 2));
+        if (h.chance(0.5)) packet.rs_errors_per_codeword = packet.t + 1;
+        break;
+      default:
+        packet.rs_errors_per_codeword = static_cast<int>(h.random(packet.t + 1));
+        break;
+    }
+  };
+  for (int burst = 0; burst < 30; ++burst) {
+    scan.add_patterns(4, 0.01, 0.05);
+    scan.send_stream(0, TxPacket(), mutate, 40);
+    if (burst % 3 == 1) h.sender().queue(control(1, h.chance(0.5)));
+    uint32_t id = h.reg_read(REG_ID);
+    h.check(id == h.cfg().idcode, "ID reads %08x while packets flow", id);
+    h.reg_read(REG_STATUS);
+  }
+  scan.finish(3000000);
+  h.set_egress_ready_probability(0.85);
+  check_counters(h);
+  h.info("%lu header failures, %lu drops, %d rewinds, %lu shifts checked",
+         static_cast<unsigned long>(h.link().header_failures()),
+         static_cast<unsigned long>(h.link().dropped_count()), h.sender().rewinds(),
+         static_cast<unsigned long>(h.scan().shifts_seen()));
+}
+
+// PORT_CTRL.ABORT with a response on offer and a sender stopped in a packet: the master
+// drops TVALID from the first cycle after the write, the slave takes every word from the
+// second, and both streams resume whole after the clear
+CPN_TEST(port_abort_responses) {
+  ScanSession scan(h);
+  setup_network(scan, 8, true);
+  scan.finish(100000);
+  h.reg_write(REG_ERR_BASE + 4 * CAUSE_ABORTED, 0);
+
+  for (int round = 0; round < 3; ++round) {
+    h.info("round %d: responses held by TREADY low, a STREAM cut after its header", round);
+    h.set_egress_ready_probability(0.0);
+    for (int i = 0; i < 3; ++i) h.sender().queue(control(1, true));
+    h.sender().flush(50000);
+    scan.add_patterns(2, 0.0, 0.0);
+    TxPacket whole;
+    whole.type = PKT_STREAM;
+    whole.payload = scan.stream;
+    scan.stream.clear();
+    whole.seq = h.sender().next_seq();
+    TxPacket cut = whole;
+    cut.truncate_words = 3 + static_cast<int>(h.random(4));
+    cut.no_tlast = true;
+    h.send(cut);
+    h.wait_ingress_idle(10000);
+    h.wait_until([&] { return h.out_valid(); }, 10000, "a response on offer");
+
+    // Count the cycles after the write in which each port still moved
+    uint64_t after = 0, valid_late = 0, ready_late = 0;
+    bool watching = false;
+    h.on_cycle([&] {
+      if (!watching) return;
+      ++after;
+      if (h.out_valid()) ++valid_late;
+      if (after >= 2 && !h.in_ready()) ++ready_late;
+    });
+    h.reg_write(REG_PORT_CTRL, 1);
+    watching = true;
+    h.forget_responses();
+    h.set_egress_ready_probability(0.5);
+    h.send_words(std::vector<uint32_t>(20 + h.random(30), 0xC5C5C5C5u));
+    h.wait_ingress_idle(20000);
+    h.cycles(300);
+    watching = false;
+    h.check(valid_late == 0, "m_axis_tvalid high in %lu cycles after the ABORT write",
+            static_cast<unsigned long>(valid_late));
+    h.check(ready_late == 0, "s_axis_tready low in %lu cycles from the second after the write",
+            static_cast<unsigned long>(ready_late));
+
+    h.info("ABORT cleared: ERROR ABORTED, then the packet resent whole");
+    h.reg_write(REG_PORT_CTRL, 0);
+    h.sender().queue(whole);
+    h.sender().queue(control(1, true));
+    h.sender().flush(100000);
+    h.wait_until([&] { return h.scan().idle() && h.link().outstanding() == 0; }, 100000,
+                 "the resent patterns and every response");
+  }
+  uint32_t aborted = h.reg_read(REG_ERR_BASE + 4 * CAUSE_ABORTED);
+  h.check(aborted == 3, "ERR_ABORTED reads %u after three aborts", aborted);
+}
+
+// Acknowledged CONTROL packets with RS at random t while the egress stream is held, then
+// released: every STATUS and ACK arrives, and nothing is dropped at the framer
+CPN_TEST(flight_held_responses) {
+  for (int round = 0; round < 8; ++round) {
+    const int packets = 2 + static_cast<int>(h.random(12));
+    h.info("round %d: %d acknowledged CONTROL packets with egress held", round, packets);
+    h.set_egress_ready_probability(0.0);
+    for (int i = 0; i < packets; ++i) {
+      TxPacket packet = control(1, true);
+      packet.rs = true;
+      packet.t = 1 + static_cast<int>(h.random(16));
+      h.sender().queue(packet);
+    }
+    h.sender().flush(50000);
+    h.cycles(200 + h.random(800));
+    h.set_egress_ready_probability(h.chance(0.5) ? 1.0 : 0.3);
+    h.wait_until([&] { return h.link().outstanding() == 0; }, 100000, "every response");
+  }
+}
+
+// Short RS codewords back to back, then a sender that stops a few words into a packet.
+// The decoder can stall on the short codewords while the framer's input runs dry.
+CPN_TEST(flight_decoder_stall_cut) {
+  ScanSession scan(h);
+  setup_network(scan, 8, true);
+  scan.finish(100000);
+  for (int round = 0; round < 40; ++round) {
+    const int controls = 1 + static_cast<int>(h.random(4));
+    const int cut_t = 1 + static_cast<int>(h.random(16));
+    const int cut_words = 3 + static_cast<int>(h.random(4));
+    h.info("round %d: %d short CONTROL packets, then a STREAM at t = %d cut after %d words",
+           round, controls, cut_t, cut_words);
+    h.set_egress_ready_probability(h.chance(0.5) ? 0.0 : 0.85);
+    h.set_ingress_valid_probability(h.chance(0.3) ? 1.0 : 0.85);
+    for (int i = 0; i < controls; ++i) {
+      TxPacket packet = control(1, true);
+      packet.rs = true;
+      packet.t = 1 + static_cast<int>(h.random(16));
+      h.sender().queue(packet);
+    }
+    h.sender().flush(50000);
+    h.cycles(h.random(60));
+    scan.add_patterns(2, 0.0, 0.0);
+    TxPacket whole;
+    whole.type = PKT_STREAM;
+    whole.rs = true;
+    whole.t = cut_t;
+    whole.payload = scan.stream;
+    scan.stream.clear();
+    whole.seq = h.sender().next_seq();
+    TxPacket cut = whole;
+    cut.truncate_words = cut_words;
+    cut.no_tlast = true;
+    h.send(cut);
+    h.wait_ingress_idle(10000);
+    h.cycles(100);
+
+    // Drain the cut packet with ABORT, then resend it whole
+    h.reg_write(REG_PORT_CTRL, 1);
+    h.forget_responses();
+    h.cycles(200);
+    h.reg_write(REG_PORT_CTRL, 0);
+    h.set_egress_ready_probability(1.0);
+    h.sender().queue(whole);
+    h.sender().queue(control(1, true));
+    h.sender().flush(100000);
+    h.wait_until([&] { return h.scan().idle() && h.link().outstanding() == 0; }, 100000,
+                 "the resent patterns and every response");
+  }
+}
