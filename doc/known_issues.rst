@@ -58,6 +58,19 @@ Failing tests
        words change with no cause. The same storm through the single
        collector level of four macros (``repair_ecc_storm``, configuration
        8) passes.
+   * - ``port_abort_responses`` (configurations 0 and 8)
+     - Two assertions of the RTL fail when ``PORT_CTRL.ABORT`` meets traffic.
+       In configuration 0, three acknowledged CONTROL packets are answered
+       while ``tp_out_ready`` is held low, and a STREAM packet stops after its
+       header. Setting ``ABORT`` then fails the assertion that the producer of
+       the port's egress stage (``u_port.u_tx_stage``) keeps its valid until
+       taken, although the specification discards the response on offer. In
+       configuration 8 with seed 3, CONTROL packets at t = 9, 15 and 6 are
+       followed by a STREAM packet at t = 11 whose sender stops after four
+       words without TLAST, with ``m_axis_tready`` held low. Nineteen cycles
+       after the STREAM packet starts, the framer's assertion that the RS
+       decoder's input is held while the decoder stalls fails, before
+       ``ABORT`` is written. A word offered to the decoder may be lost there.
 
 Missed figures
 --------------
