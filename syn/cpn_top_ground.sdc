@@ -32,5 +32,5 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs]
 # Design rules. They also make synthesis buffer the wide nets to macro pins,
 # which it would otherwise leave to layout.
 set_max_transition 320 [current_design]
-set_max_capacitance 50 [current_design]
+set_max_capacitance 25 [current_design]
 set_max_fanout 16 [current_design]
