@@ -19,7 +19,7 @@ test-mem-model:
 	  timeout 120 $(MEM_MODEL_BUILD)/mem_model_check ) | tee build/logs/test-mem-model.log
 
 # Top-level memory tests, as TEST:SEED per configuration (tb_cfg_pkg selection values).
-# They share the builds and the run lists of the top-level fragment.
+# They share the builds, the run lists and the parts of the top-level fragment.
 MEM_TESTS_CFG0 := mem_func_repair:1 mem_repair_crc_drop:1 mem_repair_upset:1 mem_repair_early:1 \
   mem_mbist_march_c:1 mem_mbist_march_six_kinds:1 mem_mbist_checkerboard:1 \
   mem_mbist_serial_parallel:1 mem_mbist_apply_repaired:1 mem_mbist_wait_busy:1 \
@@ -34,9 +34,9 @@ MEM_TESTS_CFG6 := mem_mbist_two_engines:1 mem_boot_load_time:1 mem_repair_early:
 
 MEM_CFGS := 0 4 5 6
 TOP_EXTRA_CFGS += $(MEM_CFGS)
-TOP_TESTS += $(foreach n,$(MEM_CFGS),test-mem-cfg$(n))
-TEST_NEEDS += $(foreach n,$(filter-out $(TOP_SIM_CFGS),$(MEM_CFGS)),test-mem-cfg$(n)=build-top-cfg$(n)) \
-  $(foreach n,$(filter $(TOP_SIM_CFGS),$(MEM_CFGS)),test-mem-cfg$(n)=build-top-harness)
+MEM_PART_TESTS = $(foreach n,$(MEM_CFGS),$(call top_parts,MEM_TESTS_CFG,$(n),test-mem))
+TOP_TESTS += $(MEM_PART_TESTS)
+TEST_NEEDS += $(foreach n,$(MEM_CFGS),$(foreach part,$(call top_parts,MEM_TESTS_CFG,$(n),test-mem),$(part)=$(call top_needs,$(n))))
 
 .PHONY: $(foreach n,$(MEM_CFGS),test-mem-cfg$(n))
 

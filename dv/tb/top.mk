@@ -60,24 +60,23 @@ TOP_SIM_TIMEOUT ?= 300
 # which runs the most tests, so that coverage can be taken from it.
 TOP_SIM_CFGS := 1 2 3 4 5 6 7 9 10 11
 
-# The runner takes the test list of a Verilator configuration in TOP_PARTS parts,
-# every part taking every TOP_PARTS-th test, so that the parts run side by side
+# The runner takes the test lists of every configuration in up to TOP_PARTS parts,
+# every part taking every TOP_PARTS-th test, so that the parts run side by side:
+# list prefix, configuration, target prefix
 TOP_PARTS ?= 3
-top_part_numbers = $(wordlist 1,$(words $(TOP_TESTS_CFG$(1))),$(shell seq 1 $(TOP_PARTS)))
-top_parts = $(foreach part,$(call top_part_numbers,$(1)),test-top-cfg$(1)-part$(part))
+top_parts = $(foreach part,$(wordlist 1,$(words $($(1)$(2))),$(shell seq 1 $(TOP_PARTS))),$(3)-cfg$(2)-part$(part))
 top_part_tests = $(foreach index,$(shell seq $(2) $(TOP_PARTS) $(words $(1))),$(word $(index),$(1)))
+top_needs = $(if $(filter $(1),$(TOP_SIM_CFGS)),build-top-harness,build-top-cfg$(1))
 
 # Configurations in the order their builds start, largest first
 TOP_CFG_ORDER := 8 0 2 3 10 5 4 9 1 7 12 13 14 15 6 11
 TOP_CFGS = $(foreach n,$(TOP_CFG_ORDER),$(if $(strip $(TOP_TESTS_CFG$(n))),$(n)))
 TOP_VERILATOR_CFGS = $(filter-out $(TOP_SIM_CFGS),$(TOP_CFGS) $(TOP_EXTRA_CFGS))
-TOP_VERILATOR_TESTS = $(foreach n,$(filter-out $(TOP_SIM_CFGS),$(TOP_CFGS)),$(call top_parts,$(n)))
-TOP_TESTS += $(TOP_VERILATOR_TESTS) $(foreach n,$(filter $(TOP_SIM_CFGS),$(TOP_CFGS)),test-top-cfg$(n)) \
-  test-top-xrand test-top-sim
+TOP_PART_TESTS = $(foreach n,$(TOP_CFGS),$(call top_parts,TOP_TESTS_CFG,$(n),test-top))
+TOP_TESTS += $(TOP_PART_TESTS) test-top-xrand test-top-sim
 TOP_BUILD_TARGETS = $(foreach n,$(TOP_CFG_ORDER),$(if $(filter $(n),$(TOP_VERILATOR_CFGS)),build-top-cfg$(n)))
 TEST_BUILDS += build-top-harness $(TOP_BUILD_TARGETS)
-TEST_NEEDS += $(foreach n,$(filter-out $(TOP_SIM_CFGS),$(TOP_CFGS)),$(foreach part,$(call top_parts,$(n)),$(part)=build-top-cfg$(n))) \
-  $(foreach n,$(filter $(TOP_SIM_CFGS),$(TOP_CFGS)),test-top-cfg$(n)=build-top-harness) \
+TEST_NEEDS += $(foreach n,$(TOP_CFGS),$(foreach part,$(call top_parts,TOP_TESTS_CFG,$(n),test-top),$(part)=$(call top_needs,$(n)))) \
   $(foreach build,$(TOP_BUILD_TARGETS),$(build)=build-top-harness) \
   test-top-xrand=build-top-cfg0 test-top-sim=build-top-harness
 
@@ -174,15 +173,18 @@ test-top-cfg%: $(TOP_BUILD)/rs_vectors.txt
 	@$(MAKE) --no-print-directory $(if $(filter $*,$(TOP_SIM_CFGS)),top-sim-list,top-run-list) \
 	  TOP_RUN_CFG=$* TOP_RUN_TESTS="$(TOP_TESTS_CFG$*)" TOP_RUN_LOG=$(LOGS)/test-top-cfg$*.log
 
-# One part of the tests of a configuration, in Verilator: configuration, part
+# One part of a test list of a configuration: list prefix, configuration, target
+# prefix, part
 define top_part_rule
-.PHONY: test-top-cfg$(1)-part$(2)
-test-top-cfg$(1)-part$(2): $$(TOP_BUILD)/rs_vectors.txt
-	@$$(MAKE) --no-print-directory top-run-list TOP_RUN_CFG=$(1) \
-	  TOP_RUN_TESTS="$$(call top_part_tests,$$(TOP_TESTS_CFG$(1)),$(2))" \
-	  TOP_RUN_LOG=$$(LOGS)/test-top-cfg$(1)-part$(2).log
+.PHONY: $(3)-cfg$(2)-part$(4)
+$(3)-cfg$(2)-part$(4): $$(TOP_BUILD)/rs_vectors.txt
+	@$$(MAKE) --no-print-directory $$(if $$(filter $(2),$$(TOP_SIM_CFGS)),top-sim-list,top-run-list) \
+	  TOP_RUN_CFG=$(2) TOP_RUN_TESTS="$$(call top_part_tests,$$($(1)$(2)),$(4))" \
+	  TOP_RUN_LOG=$$(LOGS)/$(3)-cfg$(2)-part$(4).log
 endef
-$(foreach n,$(TOP_CFG_ORDER),$(foreach part,$(shell seq 1 $(TOP_PARTS)),$(eval $(call top_part_rule,$(n),$(part)))))
+$(foreach n,$(TOP_CFG_ORDER),$(foreach part,$(shell seq 1 $(TOP_PARTS)), \
+  $(eval $(call top_part_rule,TOP_TESTS_CFG,$(n),test-top,$(part))) \
+  $(eval $(call top_part_rule,MEM_TESTS_CFG,$(n),test-mem,$(part)))))
 
 test-top-xrand: $(TOP_BUILD)/rs_vectors.txt
 	@$(MAKE) --no-print-directory top-run-list TOP_RUN_CFG=0 TOP_RUN_TESTS="$(TOP_TESTS_XRAND)" \
