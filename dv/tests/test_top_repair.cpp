@@ -362,6 +362,7 @@ CPN_TEST(repair_scrub_restore) {
   // force two macros and modify a third by REPAIR
   std::vector<int> forced;
   for (int m = bench.macros() - 1; m >= 0 && forced.size() < 2; m -= 2) forced.push_back(m);
+  const uint64_t forced_at = h.cycle();
   for (int m : forced) {
     uint64_t word = other_word(h, bench.geom(m), image[m]);
     h.info("forcing macro %d to %s", m, describe_word(word).c_str());
@@ -398,6 +399,19 @@ CPN_TEST(repair_scrub_restore) {
   uint32_t irq = read_irq(h);
   h.check((irq & kIrqAll) == kIrqScrubMismatch, "IRQ_STATUS %08x after a restoring pass", irq);
   for (int m : forced) bench.check_repair_register(m, "after the restore");
+
+  // each forced word came back within one interval and one pass of the force, counted
+  // from the interval's start at repair_ready
+  for (int m : forced) {
+    uint64_t restored_at = 0;
+    for (const auto& change : bench.word_changes()) {
+      if (change.macro == m && change.cycle > forced_at && change.word == image[m]) restored_at = change.cycle;
+    }
+    h.check(restored_at != 0 && restored_at <= ready + interval + 2 + passes.bound(),
+            "macro %d restored at cycle %llu, the interval from repair_ready and one pass end at %llu", m,
+            static_cast<unsigned long long>(restored_at),
+            static_cast<unsigned long long>(ready + interval + 2 + passes.bound()));
+  }
   if (modified >= 0) bench.check_repair_register(modified, "modified macro after a pass");
 
   // a pass that finds nothing raises nothing
