@@ -20,11 +20,6 @@ Features not built
      - The two targets read the ground build only. The flight top passes
        Verilator ``-Wall``, slang and the elaboration check when they are run
        by hand on ``rtl/flight.f``, but CI does not run them yet.
-   * - ``pslverr`` on a write to a read-only register
-     - The register file ignores such a write without flagging an error, so
-       the flight top ends it with ``pslverr`` low, against the APB4 rules of
-       the specification. It needs the register file to flag writes to its
-       read-only offsets.
    * - Coverage, formal proofs and layout (``make coverage``, ``make formal``,
        ``make pnr``)
      - Not built yet. They join once every unit runs at the top level in
@@ -42,10 +37,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``flight_apb_read_only`` (configuration 8)
-     - A write to a read-only register ends with ``pslverr`` low, where the
-       APB4 port section of the specification requires ``pslverr``. The
-       register is left unchanged, as required. See the feature row above.
    * - ``repair_ecc_storm_512`` (configuration 11, in the simulator)
      - With 512 macros, soft repair takes events that never arrived. After
        1,500 cycles of an event with every read of every macro, the
@@ -117,11 +108,11 @@ Weaknesses
        drains between RS-coded responses. The requirements set no figure for
        responses.
    * - CI time
-     - ``.ci/run`` took about 40 minutes on 8 cores, against an aim of ten.
-       The Verilator build of the 512-macro top testbench
-       (``test-mem-cfg6``) takes about 16 minutes alone, and the 30 mutants
-       rebuild their unit testbenches for about 13 minutes. On a 2-core
-       machine the run would come near the two-hour limit.
+     - The specification aims at 10 minutes for lint, elab and test. The
+       whole ``.ci/run`` took XX8 on all 8 cores and XX2 on 2 cores
+       (``taskset -c 0,1``), with the machine shared by other jobs at a load
+       of about XXLOAD. The figures and the commands that measured them are
+       in the README.
    * - Mutant waivers
      - Mutants M06 and M17 change reset values that no port can observe,
        and both keep their waivers in ``dv/mutants/mutants.csv``. M17 is
