@@ -61,7 +61,10 @@ Failing tests
        words without TLAST, with ``m_axis_tready`` held low. Nineteen cycles
        after the STREAM packet starts, the framer's assertion that the RS
        decoder's input is held while the decoder stalls fails, before
-       ``ABORT`` is written. A word offered to the decoder may be lost there.
+       ``ABORT`` is written, and in the simulator also the syndrome stage's
+       assertion that its input valid is held. The simulator runs on past
+       the assertions, and every check of the harness passes there, so no
+       lost word has been seen, but one offered to the decoder may be lost.
 
 Missed figures
 --------------
