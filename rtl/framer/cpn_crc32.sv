@@ -17,8 +17,7 @@ module cpn_crc32 (
   localparam logic [31:0] SEED = 32'hFFFF_FFFF;
 
   logic [31:0] state;
-  logic [31:0] state_part;
-  logic [31:0] data_part;
+  logic [31:0] start;
   logic [31:0] next;
 
   // Advance 32 bit steps, lowest data bit first
@@ -31,12 +30,9 @@ module cpn_crc32 (
     return result;
   endfunction
 
-  // Advance state and data apart and join them last, since the step is
-  // linear and the data word arrives late at every user. Init restarts from
-  // the seed, and a word given with init is the first one.
-  assign state_part = advance(init ? SEED : state, '0);
-  assign data_part = advance('0, data);
-  assign next = state_part ^ data_part;
+  // Restart from the seed on init; a word given with init is the first one
+  assign start = init ? SEED : state;
+  assign next  = advance(start, data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state <= SEED;
