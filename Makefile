@@ -30,7 +30,7 @@ BUILD_JOBS ?= 2
 VERILATOR_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(BUILD_JOBS))
 
 # Optimization of the C++ that Verilator generates. Constructors and initial blocks
-# run once, so only the hot code is optimized. The mutants build at -O0.
+# run once, so only the hot code is optimized.
 VERILATOR_OPT_FAST ?= -O1
 verilator_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)"
 VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
@@ -45,7 +45,10 @@ list_sources = $(shell awk 'function list(name, line) { while ((getline line < n
 MACROS_F := $(wildcard dv/macros/macros.f)
 MACRO_SOURCES = $(call list_sources,$(MACROS_F))
 MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers
-MUTANT_OPT ?= -O0
+
+# Optimization of the mutant copies. At -O0, mutants that hang a testbench did not
+# reach its cycle watchdog within the testbench's own time limit on a loaded machine.
+MUTANT_OPT ?= -O1
 
 include tools/tools.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))

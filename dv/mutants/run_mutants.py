@@ -68,7 +68,7 @@ def run_row(row, root, timeout, jobs, opt):
             proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                     env=jobs.environment(), start_new_session=True)
             try:
-                proc.wait(timeout=timeout)
+                code = proc.wait(timeout=timeout)
             except subprocess.TimeoutExpired:
                 os.killpg(proc.pid, signal.SIGKILL)
                 proc.wait()
@@ -82,6 +82,9 @@ def run_row(row, root, timeout, jobs, opt):
         return row, "killed", log_path
     if not cases:
         return row, "no-build", log_path
+    # A part that ran past its own time limit prints no case, so it is no survival either
+    if code != 0:
+        return row, f"exit {code} with no failing case", log_path
     return row, "survived", log_path
 
 
@@ -92,7 +95,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--root", default="build/mutants")
-    parser.add_argument("--opt", default="-O0", help="optimization of the generated C++")
+    parser.add_argument("--opt", default="-O1", help="optimization of the generated C++")
     args = parser.parse_args()
 
     units = set(args.units.split())
