@@ -363,13 +363,15 @@ package cpn_pkg;
   } cpn_rb_status_e;
 
   typedef struct packed {
-    cpn_rb_src_e        src;
-    cpn_rb_op_e         op;
-    logic [MACRO_W-1:0] macro;
-    cpn_rb_status_e     status;
-    logic               modified;
-    logic               disagree;
-    cpn_repair_word_t   word;
+    cpn_rb_src_e               src;
+    cpn_rb_op_e                op;
+    logic [MACRO_W-1:0]        macro;
+    cpn_rb_status_e            status;
+    logic                      modified;
+    logic                      disagree;
+    logic [MAX_SPARE_COLS-1:0] pending;
+    logic [MAX_SPARE_COLS-1:0] aged;
+    cpn_repair_word_t          word;
   } cpn_rb_rsp_t;
 
   // ---------------------------------------------------------------------------

@@ -173,9 +173,11 @@ module cpn_mem_wrap
           state_write = 1'b1;
         end
         RB_RESTORE: begin
-          word_write = !modified;
-          modified_write = !modified;
-          state_write = !modified;
+          // Refuse a RESTORE under MBIST, so a run never sees its steering change
+          if (bist_sel) status = RB_ALREADY;
+          word_write = !modified && !bist_sel;
+          modified_write = !modified && !bist_sel;
+          state_write = !modified && !bist_sel;
         end
         RB_WRITE: begin
           word_write = 1'b1;
@@ -228,6 +230,8 @@ module cpn_mem_wrap
         rb_rsp.modified <= modified_write ? modified_next : modified;
         rb_rsp.disagree <= word_disagree || modified_disagree || state_disagree;
         rb_rsp.word <= word_write ? word_next : word;
+        rb_rsp.pending <= state_write ? state_next.pending : spare_state.pending;
+        rb_rsp.aged <= state_write ? state_next.aged : spare_state.aged;
       end
     end
   end
@@ -306,9 +310,33 @@ module cpn_mem_wrap
 
   assign ecc_col_next = PHYS_COL_W'(cpn_phys_col(int'(ecc_io), int'(ecc_colsel), COL_MUX, MIRROR));
 
+  // Note a change of the read steering of the spare columns
+  localparam int SETTLE_CYCLES = 4;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  logic steer_change;
+  logic [SETTLE_W-1:0] steer_settle;
+  logic ecc_stale;
+  logic ecc_keep;
+  logic ecc_lose;
+
+  assign steer_change = (word_write && word_next.col != word.col) ||
+      (state_write && state_next.pending != spare_state.pending);
+
+  // An event soon after a steering change may belong to a read made before it, so it
+  // cannot be mapped to a column and is counted as lost instead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) steer_settle <= '0;
+    else if (steer_change) steer_settle <= SETTLE_W'(SETTLE_CYCLES);
+    else if (steer_settle != '0) steer_settle <= steer_settle - 1'b1;
+  end
+
   // Hold one event until soft repair takes it
-  assign ecc_take = ecc_phys_valid && ecc_phys_ready;
+  assign ecc_take   = ecc_phys_valid && ecc_phys_ready;
   assign ecc_accept = ecc_event.valid && int'(ecc_event.bit_index) < WIDTH;
+  assign ecc_stale  = ecc_accept && steer_settle != '0;
+  assign ecc_keep   = ecc_accept && steer_settle == '0;
+  assign ecc_lose   = ecc_stale || (ecc_keep && ecc_phys_valid && !ecc_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,14 +345,14 @@ module cpn_mem_wrap
       ecc_lost <= '0;
       ecc_lost_event <= 1'b0;
     end else begin
-      ecc_lost_event <= ecc_accept && ecc_phys_valid && !ecc_take;
-      if (ecc_accept && (!ecc_phys_valid || ecc_take)) begin
+      ecc_lost_event <= ecc_lose;
+      if (ecc_keep && (!ecc_phys_valid || ecc_take)) begin
         ecc_phys_valid <= 1'b1;
         ecc_phys_col   <= ecc_col_next;
       end else if (ecc_take) begin
         ecc_phys_valid <= 1'b0;
       end
-      if (ecc_accept && ecc_phys_valid && !ecc_take && ecc_lost != LOST_MAX) begin
+      if (ecc_lose && ecc_lost != LOST_MAX) begin
         ecc_lost <= ecc_lost + 1'b1;
       end
     end
@@ -355,5 +383,10 @@ module cpn_mem_wrap
   else $error("cpn_mem_wrap: held ECC event dropped");
   assert property (@(posedge clk) disable iff (!rst_n) ecc_held |=> $stable(ecc_phys_col))
   else $error("cpn_mem_wrap: held ECC event changed");
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_stale |=> !$rose(ecc_phys_valid))
+  else $error("cpn_mem_wrap: ECC event kept during a steering change");
+  assert property (@(posedge clk) disable iff (!rst_n) rb_req_valid && rb_req.op == RB_RESTORE &&
+      bist_sel |-> !word_write)
+  else $error("cpn_mem_wrap: RESTORE applied under MBIST");
 
 endmodule

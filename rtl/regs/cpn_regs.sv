@@ -18,6 +18,7 @@ module cpn_regs
     output cpn_src_e                       net_owner,
     output logic                           port_abort,
     output logic         [           31:0] scrub_interval,
+    output logic                           scrub_interval_write,
     output logic         [            7:0] soft_threshold,
     input  logic                           repair_ready,
     input  logic         [            1:0] boot_status,
@@ -37,6 +38,7 @@ module cpn_regs
     input  logic                           scrub_busy,
     input  logic                           scrub_pass_end,
     input  logic                           scrub_pass_bad,
+    input  logic                           image_applied,
     input  logic         [    MACRO_W-1:0] scrub_restored_macro,
     input  logic                           soft_event,
     input  logic                           soft_dropped,
@@ -190,6 +192,7 @@ module cpn_regs
   assign net_owner = cpn_src_e'(owner_q);
   assign port_abort = abort_q;
   assign scrub_interval = scrub_q;
+  assign scrub_interval_write = do_write && offset == REG_SCRUB_INTERVAL;
   assign soft_threshold = threshold_q;
 
   // ---------------------------------------------------------------------------
@@ -257,16 +260,18 @@ module cpn_regs
   // Repair-register read
   // ---------------------------------------------------------------------------
 
-  logic             [MACRO_W-1:0] repair_macro;
-  logic                           repair_busy;
-  logic                           repair_done;
-  logic                           repair_modified;
-  logic                           repair_disagree;
-  logic             [        1:0] repair_status;
-  cpn_repair_word_t               repair_word;
-  logic                           repair_start;
-  logic                           repair_bad_macro;
-  logic                           repair_answer;
+  logic             [       MACRO_W-1:0] repair_macro;
+  logic                                  repair_busy;
+  logic                                  repair_done;
+  logic                                  repair_modified;
+  logic                                  repair_disagree;
+  logic             [MAX_SPARE_COLS-1:0] repair_pending;
+  logic             [MAX_SPARE_COLS-1:0] repair_aged;
+  logic             [               1:0] repair_status;
+  cpn_repair_word_t                      repair_word;
+  logic                                  repair_start;
+  logic                                  repair_bad_macro;
+  logic                                  repair_answer;
 
   assign repair_start = do_write && (offset == REG_REPAIR_SEL) && !repair_busy;
   assign repair_bad_macro = (32'(reg_req.wdata[MACRO_W-1:0]) >= CFG.num_macros);
@@ -280,6 +285,8 @@ module cpn_regs
       repair_done <= 1'b0;
       repair_modified <= 1'b0;
       repair_disagree <= 1'b0;
+      repair_pending <= '0;
+      repair_aged <= '0;
       repair_status <= '0;
       repair_word <= '0;
       rb_valid <= 1'b0;
@@ -290,6 +297,8 @@ module cpn_regs
         repair_macro <= reg_req.wdata[MACRO_W-1:0];
         repair_modified <= 1'b0;
         repair_disagree <= 1'b0;
+        repair_pending <= '0;
+        repair_aged <= '0;
         repair_word <= '0;
         if (repair_bad_macro) begin
           repair_done   <= 1'b1;
@@ -307,6 +316,8 @@ module cpn_regs
         repair_done <= 1'b1;
         repair_modified <= rb_rsp.modified;
         repair_disagree <= rb_rsp.disagree;
+        repair_pending <= rb_rsp.pending;
+        repair_aged <= rb_rsp.aged;
         repair_status <= rb_rsp.status;
         repair_word <= rb_rsp.word;
       end
@@ -515,11 +526,13 @@ module cpn_regs
       REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
       REG_REPAIR_SEL: read_data[MACRO_W-1:0] = repair_macro;
       REG_REPAIR_FLAGS: begin
-        read_data[0]   = repair_done;
-        read_data[1]   = repair_modified;
-        read_data[2]   = repair_disagree;
-        read_data[3]   = repair_busy;
+        read_data[0] = repair_done;
+        read_data[1] = repair_modified;
+        read_data[2] = repair_disagree;
+        read_data[3] = repair_busy;
         read_data[5:4] = repair_status;
+        read_data[8+:MAX_SPARE_COLS] = repair_pending;
+        read_data[12+:MAX_SPARE_COLS] = repair_aged;
       end
       REG_REPAIR_LO: read_data = repair_word[31:0];
       REG_REPAIR_HI: read_data = repair_word[63:32];
@@ -539,6 +552,7 @@ module cpn_regs
       REG_SCRUB_STATUS: begin
         read_data[0] = scrub_busy;
         read_data[2:1] = scrub_last;
+        read_data[3] = IS_FLIGHT && image_applied;
         read_data[31:16] = scrub_passes;
       end
       REG_SCRUB_MISMATCH: begin

@@ -26,6 +26,8 @@ module cpn_repair_loader
     output logic        [           1:0] boot_status,
     output logic                         uncorrectable,
     input  logic        [          31:0] scrub_interval,
+    input  logic                         scrub_interval_write,
+    output logic                         image_applied,
     output logic                         scrub_busy,
     output logic                         scrub_pass_end,
     output logic                         scrub_pass_bad,
@@ -489,6 +491,17 @@ module cpn_repair_loader
     end
   end
 
+  // Note the first clean image applied, at boot or by a scrub pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_applied <= 1'b0;
+    end else if (phase == PHASE_WAIT && loads_granted && last_response) begin
+      image_applied <= 1'b1;
+    end else if (scrub_pass_end && !scrub_pass_bad) begin
+      image_applied <= 1'b1;
+    end
+  end
+
   // Periodic scrub, flight build only
   if (IS_FLIGHT) begin : g_scrub
     cpn_repair_scrub #(
@@ -498,6 +511,7 @@ module cpn_repair_loader
         .rst_n(rst_n),
         .repair_ready(repair_ready),
         .interval(scrub_interval),
+        .interval_write(scrub_interval_write),
         .read_start(read_start),
         .image_valid(image_valid),
         .image_clean(image_clean),
@@ -529,7 +543,8 @@ module cpn_repair_loader
 
     // The interval, the image verdict and the READ answers are read only by the scrub
     logic unused_scrub;
-    assign unused_scrub = ^{scrub_interval, image_valid, image_clean, rb_rsp.modified, rb_rsp.word};
+    assign unused_scrub = ^{scrub_interval, scrub_interval_write, image_valid, image_clean,
+                           rb_rsp.modified, rb_rsp.pending, rb_rsp.aged, rb_rsp.word};
   end
 
   // Outputs and response fields the loader has no use for

@@ -14,6 +14,7 @@ module cpn_repair_scrub
     /* verilator lint_on SYNCASYNCNET */
     input  logic                           repair_ready,
     input  logic        [            31:0] interval,
+    input  logic                           interval_write,
     output logic                           read_start,
     input  logic                           image_valid,
     input  logic                           image_clean,
@@ -81,13 +82,13 @@ module cpn_repair_scrub
   logic             [RESTORE_COUNT_W-1:0] restore_count;
   logic                                   last_commit_answer;
 
-  // Count idle cycles from the end of the boot load or the last pass
+  // Count idle cycles from the boot load, the last pass or an interval write
   assign due = interval != '0 && idle_count >= interval;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_count <= '0;
-    end else if (!repair_ready || state != PASS_WAIT) begin
+    end else if (!repair_ready || state != PASS_WAIT || interval_write) begin
       idle_count <= '0;
     end else if (idle_count != '1) begin
       idle_count <= idle_count + 1'b1;
@@ -248,7 +249,7 @@ module cpn_repair_scrub
       restored_macro <= '0;
     end else begin
       restored <= rb_rsp_valid && rb_rsp.src == RB_SRC_LOADER && rb_rsp.op == RB_RESTORE &&
-          !rb_rsp.modified;
+          rb_rsp.status == RB_OK && !rb_rsp.modified;
       if (rb_rsp_valid && rb_rsp.src == RB_SRC_LOADER && rb_rsp.op == RB_RESTORE) begin
         restored_macro <= rb_rsp.macro;
       end
@@ -257,7 +258,7 @@ module cpn_repair_scrub
 
   // Response fields the scrub has no use for
   logic unused;
-  assign unused = ^{rb_rsp.status, rb_rsp.disagree};
+  assign unused = ^{rb_rsp.disagree, rb_rsp.pending, rb_rsp.aged};
 
   // Handshakes
   assert property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready |=>

@@ -16,6 +16,7 @@ module cpn_soft_repair
     /* verilator lint_on SYNCASYNCNET */
     input  logic        [            7:0] threshold,
     input  logic                          clear,
+    input  logic                          enable,
     input  logic                          ecc_valid      [M],
     input  logic        [EVENT_COL_W-1:0] ecc_col        [M],
     output logic                          ecc_ready      [M],
@@ -284,7 +285,8 @@ module cpn_soft_repair
     end
   end
 
-  assign counting = table_take && threshold != '0;
+  // Events before a clean image is applied meet unrepaired words, so they are only counted
+  assign counting = table_take && threshold != '0 && enable;
   assign table_full = entry_free == '0;
   assign reached = counting && (entry_hit != '0 ? entry_reach != '0 :
       !table_full && threshold == 8'd1);
@@ -389,7 +391,8 @@ module cpn_soft_repair
 
   // Response fields soft repair has no use for
   logic unused;
-  assign unused = ^{rb_rsp.modified, rb_rsp.disagree, rb_rsp.word, sent_count};
+  assign unused = ^{rb_rsp.modified, rb_rsp.disagree, rb_rsp.pending, rb_rsp.aged, rb_rsp.word,
+                    sent_count};
 
   // Handshakes
   assert property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready |=>

@@ -63,6 +63,8 @@ module cpn_core
   cpn_src_e                          net_owner;
   logic                              abort_ctrl;
   logic           [            31:0] scrub_interval;
+  logic                              scrub_interval_write;
+  logic                              image_applied;
   logic           [             7:0] soft_threshold;
 
   // Mailbox
@@ -210,6 +212,7 @@ module cpn_core
       .net_owner(net_owner),
       .port_abort(abort_ctrl),
       .scrub_interval(scrub_interval),
+      .scrub_interval_write(scrub_interval_write),
       .soft_threshold(soft_threshold),
       .repair_ready(repair_ready),
       .boot_status(boot_status),
@@ -226,6 +229,7 @@ module cpn_core
       .scrub_busy(scrub_busy),
       .scrub_pass_end(scrub_pass_end),
       .scrub_pass_bad(scrub_pass_bad),
+      .image_applied(image_applied),
       .scrub_restored_macro(scrub_restored_macro),
       .soft_event(soft_event),
       .soft_dropped(soft_dropped),
@@ -494,6 +498,8 @@ module cpn_core
       .boot_status(boot_status),
       .uncorrectable(loader_uncorrectable),
       .scrub_interval(scrub_interval),
+      .scrub_interval_write(scrub_interval_write),
+      .image_applied(image_applied),
       .scrub_busy(scrub_busy),
       .scrub_pass_end(scrub_pass_end),
       .scrub_pass_bad(scrub_pass_bad),
@@ -510,6 +516,7 @@ module cpn_core
         .rst_n(rst_n),
         .threshold(soft_threshold),
         .clear(scrub_pass_end),
+        .enable(image_applied),
         .ecc_valid(ecc_phys_valid),
         .ecc_col(ecc_phys_col),
         .ecc_ready(ecc_phys_ready),

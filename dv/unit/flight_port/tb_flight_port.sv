@@ -175,6 +175,16 @@ module tb_flight_port;
     end
   end
 
+  // Check that rst_n clears the port outputs within the cycle in which it falls
+  always @(negedge rst_n) begin
+    if (checks_on) begin
+      #0.1;
+      if (s_tready || m_tvalid || pready || pslverr || prdata != '0) begin
+        fail("port outputs not cleared in the cycle rst_n falls");
+      end
+    end
+  end
+
   // TREADY is a register: it may change only at a rising edge or at reset
   always @(s_tready) begin
     if (checks_on && rst_n && !clk) fail("TREADY changed away from a rising edge");

@@ -54,6 +54,7 @@ module tb_loader #(
   bit scrub_bad_first;
   bit contend;
   bit reset_in_pass;
+  int lower_interval;
 
   // DUT and bus signals
   logic otp_req_valid;
@@ -70,6 +71,8 @@ module tb_loader #(
   logic [1:0] boot_status;
   logic uncorrectable;
   logic [31:0] scrub_interval;
+  logic scrub_interval_write;
+  logic image_applied;
   logic scrub_busy;
   logic scrub_pass_end;
   logic scrub_pass_bad;
@@ -99,6 +102,8 @@ module tb_loader #(
       .boot_status(boot_status),
       .uncorrectable(uncorrectable),
       .scrub_interval(scrub_interval),
+      .scrub_interval_write(scrub_interval_write),
+      .image_applied(image_applied),
       .scrub_busy(scrub_busy),
       .scrub_pass_end(scrub_pass_end),
       .scrub_pass_bad(scrub_pass_bad),
@@ -271,6 +276,7 @@ module tb_loader #(
   int pass_count;
   int pass_start;
   int pass_end_cycle;
+  bit clean_pass_seen;
   int first_request;
   int next_read;
   int next_commit;
@@ -296,6 +302,7 @@ module tb_loader #(
       write_pending <= 1'b0;
       pass_start <= -1;
       pass_end_cycle <= -1;
+      clean_pass_seen = 1'b0;
       first_request <= -1;
       next_read <= 0;
       next_commit <= 0;
@@ -446,6 +453,17 @@ module tb_loader #(
         if (restored_pulses == 0) first_restored = int'(scrub_restored_macro);
         restored_pulses++;
       end
+
+      // An interval write restarts the count as a pass end does
+      if (scrub_interval_write) pass_end_cycle <= cycle + 1;
+
+      // A clean image is applied by the boot load or by a clean pass
+      if (image_applied != (boot_status == 2'd1 || clean_pass_seen)) begin
+        $display("ERROR %s: image_applied %0d at cycle %0d, boot %0d, clean pass seen %0d",
+                 case_name, image_applied, cycle, boot_status, clean_pass_seen);
+        errors++;
+      end
+      if (scrub_pass_end && !scrub_pass_bad) clean_pass_seen = 1'b1;
 
       // Pass end
       if (scrub_pass_end) begin
@@ -620,6 +638,16 @@ module tb_loader #(
     int restores_before;
     int wrong;
     for (int pass = 0; pass < passes_wanted; pass++) begin
+      // Lower the interval well after the count has passed the new value
+      if (lower_interval > 0 && pass == 1) begin
+        repeat (lower_interval + 100) @(negedge clk);
+        $display("  %s: interval lowered to %0d at cycle %0d", case_name, lower_interval, cycle);
+        interval = lower_interval;
+        scrub_interval = lower_interval;
+        scrub_interval_write = 1'b1;
+        @(negedge clk);
+        scrub_interval_write = 1'b0;
+      end
       disturb(changed, changed_macro);
       restores_before = restored_pulses;
       if (reset_in_pass && pass == 0) begin
@@ -708,6 +736,7 @@ module tb_loader #(
     scrub_bad_first = $test$plusargs("scrub_bad_first");
     contend = $test$plusargs("contend");
     reset_in_pass = $test$plusargs("reset_in_pass");
+    if (!$value$plusargs("lower_interval=%d", lower_interval)) lower_interval = 0;
     void'($urandom(seed));
     errors = 0;
     corrupt_request = 0;
@@ -723,6 +752,7 @@ module tb_loader #(
     // The interval counts from the end of the boot load. The ground build
     // ignores it, so it is set there too.
     scrub_interval = (passes_wanted > 0) ? interval : (FLIGHT ? 0 : 7);
+    scrub_interval_write = 1'b0;
 
     // Assert the reset by an edge, before the first clock
     rst_n  = 1'b1;

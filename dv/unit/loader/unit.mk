@@ -35,7 +35,8 @@ LOADER_CASES := \
 	"loader_scrub_bad_image_512 flight_512 clean_512 +passes=2 +scrub_bad_first" \
 	"loader_scrub_contended_512 flight_512 clean_512 +passes=1 +corrupt_all +contend +scrub_measure" \
 	"loader_scrub_random_timing_8 flight_8 clean_8 +passes=2 +random_timing +interval=7" \
-	"loader_scrub_reset_in_pass_512 flight_512 clean_512 +passes=1 +reset_in_pass"
+	"loader_scrub_reset_in_pass_512 flight_512 clean_512 +passes=1 +reset_in_pass" \
+	"loader_scrub_lower_interval_8 flight_8 clean_8 +passes=2 +interval=1500 +lower_interval=5"
 
 UNIT_TESTS += test-loader
 

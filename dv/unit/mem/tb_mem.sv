@@ -311,6 +311,8 @@ module tb_mem;
   // Execute one repair-bus operation on the model
   function automatic cpn_rb_rsp_t model_exec(int m, cpn_rb_req_t req, bit upset);
     cpn_rb_rsp_t result = '0;
+    cpn_repair_word_t word_before = ref_word[m];
+    logic [MAX_SPARE_COLS-1:0] pending_before = ref_pending[m];
     result.src = req.src;
     result.op = req.op;
     result.macro = req.macro;
@@ -324,7 +326,9 @@ module tb_mem;
         ref_aged[m] = '0;
       end
       RB_RESTORE: begin
-        if (!ref_modified[m]) begin
+        if (bist_sel[m]) begin
+          result.status = RB_ALREADY;
+        end else if (!ref_modified[m]) begin
           ref_word[m] = req.word;
           ref_pending[m] = '0;
           ref_aged[m] = '0;
@@ -371,6 +375,11 @@ module tb_mem;
     endcase
     result.word = ref_word[m];
     result.modified = ref_modified[m];
+    result.pending = ref_pending[m];
+    result.aged = ref_aged[m];
+    if (ref_word[m].col != word_before.col || ref_pending[m] != pending_before) begin
+      ecc_settle[m] = ECC_SETTLE;
+    end
     return result;
   endfunction
 
@@ -410,6 +419,8 @@ module tb_mem;
   int fails_seen[M];
 
   // ECC tracking
+  localparam int ECC_SETTLE = 4;
+  int ecc_settle[M];
   bit ecc_valid_expect[M];
   int ecc_col_expect[M];
   int ecc_lost_expect[M];
@@ -609,7 +620,10 @@ module tb_mem;
         begin
           automatic bit take = ecc_valid_expect[m] && ecc_phys_ready[m];
           automatic bit accept = ecc_event[m].valid && int'(ecc_event[m].bit_index) < geo_w[m];
-          if (accept && (!ecc_valid_expect[m] || take)) begin
+          if (accept && ecc_settle[m] != 0) begin
+            if (take) ecc_valid_expect[m] = 0;
+            if (ecc_lost_expect[m] < 255) ecc_lost_expect[m]++;
+          end else if (accept && (!ecc_valid_expect[m] || take)) begin
             ecc_valid_expect[m] = 1;
             ecc_col_expect[m] =
                 ecc_column(m, int'(ecc_event[m].addr), int'(ecc_event[m].bit_index));
@@ -617,6 +631,7 @@ module tb_mem;
             if (take) ecc_valid_expect[m] = 0;
             if (accept && ecc_lost_expect[m] < 255) ecc_lost_expect[m]++;
           end
+          if (ecc_settle[m] != 0) ecc_settle[m]--;
         end
       end
 
@@ -648,6 +663,7 @@ module tb_mem;
       sticky_expect[m] = 0;
       ecc_valid_expect[m] = 0;
       ecc_lost_expect[m] = 0;
+      ecc_settle[m] = 0;
       lmem[m].delete();
     end
     granted_q.delete();

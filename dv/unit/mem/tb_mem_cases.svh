@@ -575,4 +575,49 @@ task automatic run_cases();
   bist_op[0] = '0;
   bist_release();
   end_case();
+
+  // -------------------------------------------------------------------------
+  begin_case("restore_under_bist_and_spare_flags");
+  clear_faults(1);
+  check_data[1] = 0;
+  rb_expect(RB_SRC_LOADER, RB_LOAD, 1, 0, '0, RB_OK);
+
+  // A RESTORE during an MBIST run changes nothing, and the next one applies
+  bist_sel[1] = 1'b1;
+  begin
+    cpn_rb_rsp_t answer;
+    cpn_repair_word_t image = word_of('{9, -1}, '{300, -1});
+    rb_op(RB_SRC_LOADER, RB_RESTORE, 1, 0, image, answer);
+    if (answer.status != RB_ALREADY || answer.word != '0 || answer.modified)
+      fail("RESTORE under MBIST was applied or answered RB_OK");
+    bist_release();
+    rb_op(RB_SRC_LOADER, RB_RESTORE, 1, 0, image, answer);
+    if (answer.status != RB_OK || answer.word != image) fail("RESTORE after MBIST not applied");
+  end
+
+  // The READ answer carries the pending and aged bits of a new spare
+  rb_expect(RB_SRC_LOADER, RB_LOAD, 1, 0, '0, RB_OK);
+  rb_expect(RB_SRC_SOFT, RB_ADD_COLUMN, 1, 17, '0, RB_OK);
+  begin
+    cpn_rb_rsp_t answer;
+    rb_op(RB_SRC_REGS, RB_READ, 1, 0, '0, answer);
+    if (answer.pending != 4'b0001 || answer.aged != 4'b0000) fail("pending not in READ answer");
+    rb_expect(RB_SRC_LOADER, RB_COMMIT, 1, 0, '0, RB_OK);
+    rb_op(RB_SRC_REGS, RB_READ, 1, 0, '0, answer);
+    if (answer.pending != 4'b0001 || answer.aged != 4'b0001) fail("aged not in READ answer");
+  end
+
+  // Events for IO 17 around the COMMIT that switches its reads are dropped and counted
+  fork
+    rb_expect(RB_SRC_LOADER, RB_COMMIT, 1, 0, '0, RB_OK);
+    for (int i = 0; i < 40; i++) begin
+      ecc_event[1] = '{valid: 1'b1, addr: 14'(i), bit_index: 8'd17};
+      ecc_phys_ready[1] = 1'b1;
+      @(negedge clk);
+    end
+  join
+  ecc_event[1] = '0;
+  ecc_phys_ready[1] = 1'b0;
+  wait_cycles(4);
+  end_case();
 endtask

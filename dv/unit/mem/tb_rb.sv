@@ -71,6 +71,8 @@ module tb_rb #(
               status: RB_OK,
               modified: 1'b0,
               disagree: 1'b0,
+              pending: '0,
+              aged: '0,
               word: stored[m]
           };
         end
@@ -156,6 +158,8 @@ module tb_rb #(
                 status: RB_OK,
                 modified: 1'b0,
                 disagree: 1'b0,
+                pending: '0,
+                aged: '0,
                 word: model_word[m]
             };
           end

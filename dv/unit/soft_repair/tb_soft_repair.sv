@@ -42,10 +42,12 @@ module tb_soft_repair #(
   bit bad_spares;
   bit reset_mid;
   bit threshold_changes;
+  int enable_at;
 
   // DUT, bus and wrapper slots
   logic [7:0] threshold;
   logic clear;
+  logic enable;
   logic ecc_valid[NUM];
   logic [15:0] ecc_col[NUM];
   logic ecc_ready[NUM];
@@ -75,6 +77,7 @@ module tb_soft_repair #(
       .rst_n(rst_n),
       .threshold(threshold),
       .clear(clear),
+      .enable(enable),
       .ecc_valid(ecc_valid),
       .ecc_col(ecc_col),
       .ecc_ready(ecc_ready),
@@ -277,7 +280,8 @@ module tb_soft_repair #(
 
       // Follow the table input and the clear of the same cycle
       if (u_dut.table_take) begin
-        model_event(int'(u_dut.incoming.macro), int'(u_dut.incoming.col), int'(threshold));
+        model_event(int'(u_dut.incoming.macro), int'(u_dut.incoming.col),
+                    enable ? int'(threshold) : 0);
       end
       if (clear) begin
         for (int i = 0; i < ENTRIES; i++) model_valid[i] = 1'b0;
@@ -336,6 +340,9 @@ module tb_soft_repair #(
       lost_total += int'(lost_count);
     end
   end
+
+  // Hold the table off until the clean image is applied
+  assign enable = cycle >= enable_at;
 
   // Event sources: a few hot columns and scattered noise
   bit traffic_on;
@@ -449,6 +456,7 @@ module tb_soft_repair #(
     bad_spares = $test$plusargs("bad_spares");
     reset_mid = $test$plusargs("reset_mid");
     threshold_changes = $test$plusargs("threshold_changes");
+    if (!$value$plusargs("enable_at=%d", enable_at)) enable_at = 0;
     void'($urandom(seed));
     errors = 0;
     traffic_on = 1'b0;

@@ -24,7 +24,8 @@ SOFT_CASES := \
 	"soft_bad_spares_9 9 +threshold=4 +hot=80 +bad_spares" \
 	"soft_storm_512 512 +storm +cycles=3000 +threshold=6" \
 	"soft_random_512 512 +rate=70 +hot=40 +clear_every=2000 +cycles=15000" \
-	"soft_reset_mid_512 512 +threshold=3 +rate=50 +reset_mid +cycles=8000"
+	"soft_reset_mid_512 512 +threshold=3 +rate=50 +reset_mid +cycles=8000" \
+	"soft_no_image_yet_9 9 +threshold=2 +hot=90 +enable_at=4000 +cycles=8000"
 
 UNIT_TESTS += test-soft-repair
 
