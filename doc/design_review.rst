@@ -160,6 +160,136 @@ Findings
        pattern.
      - ``abort_mid_pattern``, ``abort_with_no_partial_pattern`` and ``abort_before_capture_marker`` (scan network), ``owner_change_aborts_pattern`` (packet path)
 
+Flight ports, repair scrub and soft repair
+------------------------------------------
+
+The specification of the flight ports, the repair scrub and soft repair was
+reviewed in the same way, from the requirements and the specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - The boot image is bad, so every repair word stays zero, and
+       functional traffic starts. The first clean scrub pass RESTOREs a
+       macro and turns a spare row or column on at once, so reads return the
+       spare's unwritten contents.
+     - high
+     - Macros stay out of functional use until a clean image has been
+       applied, which ``SCRUB_STATUS.APPLIED`` shows: at once with a clean
+       boot image, at the end of the first clean pass after a bad one. This
+       covers spare rows, which cannot be filled before their reads switch.
+       A RESTORE after that point only follows an upset of two copies, and
+       the specification says what it recovers.
+     - ``image_applied`` check in every loader unit case (boot and passes);
+       top test requested (bad boot image, clean pass, ``APPLIED``)
+   * - N2
+     - After a bad boot image, events from an IO that the OTP repairs reach
+       soft repair. ADD_COLUMN takes the spare that the OTP marks bad, sets
+       modified, and no later pass restores the OTP word.
+     - medium
+     - Until ``APPLIED`` is set the table treats every event as with a
+       threshold of zero, so nothing is counted or queued.
+     - ``soft_no_image_yet_9`` (soft-repair unit)
+   * - N3
+     - ``SCRUB_INTERVAL`` is lowered below the count already reached, so the
+       next pass starts at once and its COMMIT switches reads to a spare
+       that was added just before the last COMMIT.
+     - medium
+     - A write of ``SCRUB_INTERVAL`` restarts the count, so consecutive
+       COMMITs stay more than the new interval apart. You lower the interval
+       only after the system's memory scrub.
+     - ``loader_scrub_lower_interval_8`` (loader unit)
+   * - N4
+     - A RESTORE lands in the middle of a repaired-mode MBIST run and turns
+       on a spare row, so the run's result depends on the grant cycle.
+     - medium
+     - A RESTORE to a macro with ``bist_active`` high answers
+       ``RB_ALREADY`` and changes nothing. It is not counted, and the next
+       pass sends it again.
+     - ``restore_under_bist_and_spare_flags`` (memory unit)
+   * - N5
+     - 585 events held in 512 wrappers and 73 collector stages cannot all be
+       counted within the 8^L + 16 cycles stated.
+     - medium
+     - Already settled in the text. ``ECC_EVENTS`` counts at the table, and
+       the drain is 8 x 8^L cycles, which covers one event per five cycles
+       while ADD_COLUMNs hold the table.
+     - ``soft_storm_512`` (soft-repair unit)
+   * - N6
+     - CONTROL packets at t = 16 back to back. The decoder takes a 10-word
+       codeword every 34 cycles, so ``s_axis_tready`` falls with the packet
+       buffer nearly empty, which the AXI4-Stream section does not allow.
+     - low
+     - AXI4-Stream ports and Throughput state the short-codeword rate as the
+       exception.
+     - Text only. Top test requested
+   * - N7
+     - The edge at which an APB write takes effect could be read as the end
+       of the access, and then the ``REPAIR_SEL`` bound of 8 + 2K is one
+       cycle short.
+     - low
+     - The write takes effect at the edge that ends the first access cycle,
+       one edge before ``pready`` ends the access, and the text says where
+       the READ is offered. With that edge the bound is exact.
+     - Text only. Top test requested
+   * - N8
+     - The register map does not say whether a write to a read-only
+       register is an error on the TAP as on APB.
+     - low
+     - Already settled. The register map answers both with an error on
+       either port.
+     - ``flight_apb_read_only`` (top, flight build)
+   * - N9
+     - An event reaches the table in the cycle the pass frees it, or in the
+       cycle of a ``SOFT_THRESHOLD`` write, and the order is not stated.
+     - low
+     - The event is applied first, then every entry is freed. A threshold
+       write applies from the cycle after it ends. Both are in the table of
+       Requests that meet a pass. The design already did this.
+     - ``soft_count_and_clear_9`` and ``soft_threshold_changes_9``
+       (soft-repair unit, the model follows the same order)
+   * - N10
+     - The interval count after more than 2^32 idle cycles may saturate or
+       wrap.
+     - low
+     - It saturates, which the design already did. The text says so.
+     - Text only. Not tested, since the case needs 2^32 cycles
+   * - N11
+     - A read returns data from its own column in cycle t, a COMMIT switches
+       the IO to its spare at t + 1, and the event at t + 2 is mapped to the
+       spare, so a healthy spare is reported.
+     - low
+     - Events must arrive within four cycles of the read data. The wrapper
+       drops an event that arrives in the four cycles after an operation
+       that changes a column field or a pending bit, and counts it in
+       ``ecc_lost``.
+     - ``restore_under_bist_and_spare_flags`` (memory unit, events around
+       the switching COMMIT, checked by the model in every cycle)
+   * - N12
+     - The APB master and the AXI4-Stream receiver are not reset with
+       ``rst_n`` and sample outputs that ``rst_n`` clears in mid-cycle.
+     - low
+     - The partners must share ``rst_n``, or treat the transfer ending at
+       the first edge after ``rst_n`` falls as not made. The outputs stay
+       cleared asynchronously, as the house style asks.
+     - Text only
+   * - N13
+     - A ``REPAIR_SEL`` read does not show that a spare is pending, so
+       software writes the word back with a REPAIR packet and the WRITE
+       switches reads to an unfilled spare.
+     - low
+     - The READ answer carries the pending and aged bits, which
+       ``REPAIR_FLAGS`` shows in bits 11:8 and 15:12. The text tells you to
+       wait for ``PENDING`` to clear before writing a word back.
+     - ``restore_under_bist_and_spare_flags`` (memory unit)
+
 Budgets
 -------
 

@@ -189,7 +189,11 @@ leave gaps between any two words. ``s_axis_tready`` is driven from a register
 and never depends on ``s_axis_tvalid`` in the same cycle. It falls only
 while the framer cannot take words, for example with the packet buffer full,
 so a sender that keeps TVALID high moves one word per cycle, across packet
-boundaries too (Throughput).
+boundaries too (Throughput). Short codewords are the exception. The RS
+decoder takes codewords shorter than 2t + 2 words at one every
+``max(W, 2t + 2)`` cycles (RS decoder latency and rates), so
+``s_axis_tready`` also falls while short codewords follow each other, even
+with the packet buffer nearly empty.
 
 Every flight packet must carry RS. A packet that breaks a port rule is
 dropped with the cause below, and the order of causes in ERROR decides
@@ -242,7 +246,8 @@ is not checked, and every access is carried out whatever its value.
 The block takes the access at the rising edge that ends its setup phase and
 passes it to the register file, which carries it out in the first cycle of
 the access phase. A read returns the register value of that cycle, and a
-write takes effect at the rising edge that ends it. Every access is carried
+write takes effect at the rising edge that ends that cycle, which is one edge
+before the edge at which ``pready`` ends the access. Every access is carried
 out exactly once, however many wait states it takes, and an access ends only
 when ``pready`` is high. ``prdata`` and ``pslverr`` are valid in the cycle in
 which ``pready`` is high.
@@ -259,8 +264,11 @@ wait state like any other write, and the READ that it starts runs on the
 repair bus after it (Repair-register read). With ``repair_ready`` high, a
 read of ``REPAIR_FLAGS`` whose access phase starts at least 8 + 2K cycles
 after the cycle in which ``pready`` ended the ``REPAIR_SEL`` write sees
-``DONE`` set, where K is the repair bus depth (Repair bus). The bound
-allows for all four other sources of the repair bus being served first.
+``DONE`` set, where K is the repair bus depth (Repair bus). The READ is
+offered on the repair bus in the cycle in which ``pready`` is high, is
+granted at most four cycles later, and ``DONE`` is set in the cycle after
+its response, so the bound is exact when all four other sources of the
+repair bus are served first.
 Before ``repair_ready``, the READ waits for the end of the boot load.
 
 An access ends with ``pslverr`` high in these cases:
@@ -292,6 +300,12 @@ is low and until the third rising edge after its release,
 ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low, so no port
 takes or offers a transfer. The first ingress word can be taken at the
 fourth rising edge after the release.
+
+``rst_n`` clears ``pready``, ``prdata``, ``pslverr``, ``s_axis_tready`` and
+``m_axis_tvalid`` asynchronously, in the cycle in which it falls. The APB4
+master and both AXI4-Stream partners must therefore be reset by the same
+``rst_n``, or treat a transfer whose ending edge is the first rising edge
+after ``rst_n`` falls as not made.
 
 Traffic that meets a reset is handled as follows:
 
@@ -775,7 +789,11 @@ Throughput
 The ingress port takes one word per cycle with packets back to back, and the
 framer, packet buffer and dispatcher add no idle cycle between packets. The
 packet buffer holds 2,048 payload words. When it is full, ``tp_in_ready``
-(``s_axis_tready``) is held low and nothing is dropped.
+(``s_axis_tready``) is held low and nothing is dropped. With RS on, ready
+also falls while codewords shorter than 2t + 2 words follow each other,
+because the decoder takes them at one every ``max(W, 2t + 2)`` cycles. A
+stream of CONTROL packets at t = 16, each with a 10-word codeword, therefore
+moves about 12 port words in 34 cycles.
 
 A word moves on either port in a cycle where valid and ready are both high at
 the rising edge of ``clk``. The egress port keeps its data stable and its
@@ -1165,8 +1183,12 @@ steering is decoded straight from the voter outputs, so an upset in one copy
 never changes it.
 
 Functional requests are passed on during and after ``rst_n`` as well. Until
-the boot load has written the repair words, they are not repaired, so you
-should hold functional traffic until ``repair_ready`` is high.
+a clean repair image has been applied, they are not repaired, so you must
+hold functional traffic until ``SCRUB_STATUS.APPLIED`` is set (Repair
+scrub). With a clean boot image that is the cycle in which ``repair_ready``
+rises. After a bad boot image (``STATUS.BOOT`` = 2) it is the end of the
+first scrub pass that reads a clean image, because the RESTOREs of that pass
+turn spare rows and columns on at once.
 
 Repair bus
 ~~~~~~~~~~
@@ -1220,8 +1242,10 @@ Operations
 Operation      Effect in the wrapper                              Status
 ============== ================================================== ==============================
 LOAD           Writes the word, clears modified, pending, aged    ``RB_OK``
-RESTORE        If modified is clear, writes the word and clears   ``RB_OK``
-               pending and aged. Otherwise changes nothing
+RESTORE        If modified is clear and ``bist_active`` is low,   ``RB_OK``, ``RB_ALREADY``
+               writes the word and clears pending and aged.
+               Under MBIST answers ``RB_ALREADY`` and changes
+               nothing. Otherwise changes nothing
 WRITE          Writes the word, sets modified, clears pending     ``RB_OK``
                and aged
 ADD_COLUMN     Gives a spare column to IO ``io`` for writes only  ``RB_OK``, ``RB_NO_SPARE``,
@@ -1234,8 +1258,9 @@ READ           Changes nothing                                    ``RB_OK``
 LOAD, WRITE and an applied RESTORE take effect at once for reads and writes.
 They are meant for macros that are not in functional use (at boot, on the
 tester, after MBIST). A read through a spare that one of them has just
-enabled returns whatever that spare holds. A RESTORE answered with modified
-set was not applied.
+enabled returns whatever that spare holds. A RESTORE answered with
+``RB_ALREADY`` or with modified set was not applied. A RESTORE is refused
+under MBIST so that a run never sees the steering change in its middle.
 
 Soft repair
 ~~~~~~~~~~~
@@ -1314,13 +1339,18 @@ ECC events
 address and bit. The wrapper maps it to the physical column that holds the
 bit: ``cpn_phys_col(k, a mod X, X, mirror)`` for bit k, or the same with
 ``W + j`` when reads of bit k come from spare column j in the event's cycle.
-Events for a bit at or above W are ignored.
+Events for a bit at or above W are ignored. The system must report an event
+at most four cycles after the cycle in which the read data is on
+``func_rdata[m]``. An operation executed in cycle e that changes a ``col``
+field or a pending bit can change the read steering, so an event arriving
+in cycles e + 1 to e + 4 may belong to a read made before the change. Such
+an event is not held and is counted in ``ecc_lost``.
 
 The wrapper holds one event and offers it to soft repair with a valid and
 ready handshake (``ecc_phys_valid``, ``ecc_phys_col``, ``ecc_phys_ready``),
 from the cycle after the event until it is taken. An event that arrives while
-the held event is not being taken in the same cycle is lost, and
-``ecc_lost`` counts it, saturating at 255. Only ``rst_n`` clears the count.
+the held event is not being taken in the same cycle is lost in the same way,
+and ``ecc_lost`` saturates at 255. Only ``rst_n`` clears the count.
 
 REPAIR packets
 ~~~~~~~~~~~~~~
@@ -1748,12 +1778,24 @@ starts at the usual interval and reads the image again. Note that the scrub
 also runs after a bad image at boot, so the first clean pass restores every
 macro that nothing else has written.
 
+``SCRUB_STATUS.APPLIED`` is set from the cycle in which ``repair_ready``
+rises with ``STATUS.BOOT`` = 1, or from the cycle after the end of the first
+pass that read a clean image, and stays set until ``rst_n``. Macros must stay
+out of functional use until it is set (Memory wrapper and repair, Functional
+access), and soft repair takes no action before it (Counter table). Once a
+clean image has been applied, a word can differ from the image only after an
+upset of two of its three copies. The RESTORE then puts back the steering
+that the macro's data was written with, but words written while the steering
+was wrong are not recovered.
+
 A RESTORE whose response shows modified clear has been applied. Every applied
 RESTORE sets ``IRQ_STATUS.SCRUB_MISMATCH`` and advances
 ``SCRUB_MISMATCH.COUNT``, and when the count was zero, ``SCRUB_MISMATCH.FIRST``
 takes the macro index. A RESTORE answered with modified set was not applied,
 because another writer reached the macro after its READ, and it is not
-counted.
+counted. A RESTORE answered with ``RB_ALREADY`` found the macro under MBIST.
+It is not applied or counted either, and the next pass, finding the word
+still different, sends it again.
 
 Interval
 ~~~~~~~~
@@ -1761,22 +1803,28 @@ Interval
 ``SCRUB_INTERVAL`` is in cycles of ``clk``. Zero turns the scrub off, and any
 value from 1 to 0xFFFFFFFF (about 13.4 s at 320 MHz) sets the time between
 the end of one pass and the start of the next. The interval is counted from
-the cycle in which ``repair_ready`` rises and from the cycle in which a pass
-ends. When it has counted I = ``SCRUB_INTERVAL`` cycles, the next pass starts.
+the cycle in which ``repair_ready`` rises, from the cycle in which a pass
+ends and from the cycle after a write of ``SCRUB_INTERVAL``. When it has
+counted I = ``SCRUB_INTERVAL`` cycles, the next pass starts. The count stops
+at 0xFFFFFFFF and does not wrap.
 If E is the first cycle in which ``repair_ready`` is high, or the first cycle
 in which ``SCRUB_STATUS.BUSY`` is low after a pass, ``BUSY`` is high from
 cycle E + I + 1 and the first OTP request of the pass (address 0) is offered
 in cycle E + I + 2. Passes never overlap.
 
-The count is compared with the register in every cycle. A write that sets a
-value at or below the count already reached starts a pass at once, and a
-write of zero keeps further passes from starting. A pass that has started
-always runs to its end.
+A write of ``SCRUB_INTERVAL`` restarts the count. After a write that the
+register file carries out in cycle w (on APB, the first cycle of the access
+phase), the next pass starts with ``BUSY`` high from cycle w + I + 2, I being
+the new value. A write of zero keeps further passes from starting. A pass that
+has started always runs to its end, and a write in the cycle in which the
+old value is reached does not stop that pass from starting.
 
-Two COMMITs to one macro in consecutive passes are always more than I cycles
-apart, so with the system's memory scrub rewriting every word within I
-cycles, a spare column is full when reads switch to it (Memory wrapper and
-repair, Soft repair).
+Two COMMITs to one macro in consecutive passes are therefore always more
+than I cycles apart, I being the value in force when the second pass starts.
+With the system's memory scrub rewriting every word within I cycles, a spare
+column is full when reads switch to it (Memory wrapper and repair, Soft
+repair). Before you lower ``SCRUB_INTERVAL``, you should make the system's
+memory scrub fast enough for the new value.
 
 Length of a pass and share of the repair bus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1823,14 +1871,20 @@ ADD_COLUMN                              After the COMMIT of m in this pass      
                                                                                      it switches reads
 READ from ``REPAIR_SEL``                Any time                                     Returns the state left by the requests granted
                                                                                      before it
+MBIST run with ``bist_active[m]`` high  When the RESTORE of m executes               The RESTORE answers ``RB_ALREADY``, changes
+                                                                                     nothing and is not counted. The next pass sends
+                                                                                     it again
 Write of ``SCRUB_INTERVAL``             Any time                                     The pass runs to its end. The new value applies
                                                                                      to the count that starts when the pass ends
-Write of ``SOFT_THRESHOLD``             Any time                                     Applies to the next event the soft-repair table
-                                                                                     takes
+Write of ``SOFT_THRESHOLD``             Any time                                     Applies to the events the table takes after the
+                                                                                     write ends. An event taken in the cycle of the
+                                                                                     write uses the old value
+Event taken by the soft-repair table    In the cycle in which the pass ends          The event is applied first, and may queue an
+                                                                                     ADD_COLUMN. Then every entry is freed
 ======================================= ============================================ ==================================================
 
 An MBIST run uses the repair bus only for the WRITEs of an analyzer with
-apply, and a run during a pass therefore behaves as its WRITEs in the table.
+apply, and otherwise a run during a pass behaves as its WRITEs in the table.
 
 Reset during a pass
 ~~~~~~~~~~~~~~~~~~~
@@ -1886,8 +1940,10 @@ count, and it handles the events in the order the collector delivers them.
 With T = ``SOFT_THRESHOLD``, an event for column c of macro m does the first
 of the following that applies:
 
-1. If T is zero, the event is counted in ``ECC_EVENTS`` and the table does
-   not change.
+1. If T is zero, or ``SCRUB_STATUS.APPLIED`` is clear, the event is counted
+   in ``ECC_EVENTS`` and the table does not change. Before a clean image has
+   been applied the wrappers hold words that are not repaired, so their
+   events would start repairs that the image already holds.
 2. If an entry holds (m, c), its count goes up by one.
 3. If an entry is free, the lowest free entry takes (m, c) with a count of
    one.
@@ -2012,6 +2068,8 @@ Field                        Bits   Reset        Meaning
 ``REPAIR_FLAGS.DISAGREE``    2      0            The three copies of the repair register disagreed
 ``REPAIR_FLAGS.BUSY``        3      0            A read is under way
 ``REPAIR_FLAGS.STATUS``      5:4    0            0 OK, 3 no such macro
+``REPAIR_FLAGS.PENDING``     11:8   0            Pending bit of spare columns 3 to 0 (Soft repair)
+``REPAIR_FLAGS.AGED``        15:12  0            Aged bit of spare columns 3 to 0
 ``MBX_IN_STATUS.LEVEL``      8:0    0            Words in the incoming packet, 0 to 256
 ``MBX_IN_STATUS.BUSY``       16     0            The packet is offered and not yet wholly taken by the framer
 ``MBX_IN_STATUS.OVERRUN``    17     0            A word was refused because the packet already held 256 words
@@ -2020,6 +2078,7 @@ Field                        Bits   Reset        Meaning
 ``MBX_OUT_STATUS.OVERFLOW``  31     0            A response to the mailbox was dropped (RW1C)
 ``SCRUB_STATUS.BUSY``        0      0            A scrub pass runs
 ``SCRUB_STATUS.LAST``        2:1    0            Outcome of the last pass ended: 0 none yet, 1 clean image, 2 bad image
+``SCRUB_STATUS.APPLIED``     3      0            A clean repair image has been applied, at boot or by a pass
 ``SCRUB_STATUS.PASSES``      31:16  0            Passes ended since reset, stops at 0xFFFF
 ``SCRUB_MISMATCH.COUNT``     15:0   0            Applied RESTOREs since the last clear, stops at 0xFFFF
 ``SCRUB_MISMATCH.FIRST``     24:16  0            Macro of the first applied RESTORE since ``COUNT`` was zero
@@ -2082,8 +2141,11 @@ Repair-register read
 
 A write to ``REPAIR_SEL`` clears ``DONE``, sets ``BUSY`` and issues one READ of
 that macro on the repair bus. When the answer arrives, ``REPAIR_LO``,
-``REPAIR_HI``, ``MODIFIED`` and ``DISAGREE`` are loaded, ``BUSY`` clears and
-``DONE`` is set. The repair bus grants only the loader until ``repair_ready``,
+``REPAIR_HI``, ``MODIFIED``, ``DISAGREE``, ``PENDING`` and ``AGED`` are
+loaded, ``BUSY`` clears and ``DONE`` is set. A spare column whose pending
+bit is set still has its reads on the IO's own column. A WRITE clears the
+pending bit, so before you write back a word read here, you should wait
+until ``PENDING`` reads zero. The repair bus grants only the loader until ``repair_ready``,
 so a read before then ends after the boot load. For a macro index at or above
 ``num_macros`` no READ is issued, and the read ends at once with ``STATUS``
 3 and a zero word. A write to ``REPAIR_SEL`` while ``BUSY`` is set changes

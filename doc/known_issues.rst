@@ -129,3 +129,25 @@ Weaknesses
        brings fewer than one in 17 of the events the table takes can lose
        its count and be repaired late or not before the next scrub pass
        clears the table. The drops are counted in ``SOFT_COUNTS.DROPPED``.
+   * - Soft repair after an OTP image that never reads clean
+     - Soft repair acts only once ``SCRUB_STATUS.APPLIED`` is set. If the
+       OTP image is bad at boot and at every pass, the flag stays clear, the
+       macros must stay out of functional use, and soft repair only counts
+       events, even after the ground has written repair words with REPAIR
+       packets.
+   * - Repair word after an upset of two copies
+     - Once a clean image has been applied, the scrub restores a word only
+       after two of its three copies were upset. The RESTORE takes effect at
+       once, so the steering is right again, but words written while it was
+       wrong are not recovered.
+   * - ECC events around a steering change
+     - A wrapper drops the ECC events that arrive in the four cycles after
+       an operation that changes a spare-column field or a pending bit and
+       counts them in ``ECC_LOST``, because they may belong to a read made
+       before the change. A column can then need a few more events to reach
+       ``SOFT_THRESHOLD``.
+   * - Top-level tests of review cases N1, N6 and N7
+     - The flight-top tests of a bad boot image followed by a clean pass,
+       of ``s_axis_tready`` with short RS codewords back to back, and of the
+       ``REPAIR_SEL`` read bound are not written yet. The unit tests and the
+       text cover them (Design review).
