@@ -35,6 +35,11 @@ VERILATOR_OPT_FAST ?= -O1
 verilator_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)"
 VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
 
+# Testbenches whose cases run in seconds are not optimized at all, except in the
+# mutant copies
+SHORT_RUN_OPT ?= -O0
+VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT))
+
 # Every source file of the given file lists, each once, in list order, with
 # nested -f lists opened
 list_sources = $(shell awk 'function list(name, line) { while ((getline line < name) > 0) { \

@@ -60,7 +60,8 @@ def run_row(row, root, timeout, jobs, opt):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(work, "mutant.log")
-    command = ["make", "--no-print-directory", "-C", work, f"VERILATOR_OPT_FAST={opt}"]
+    command = ["make", "--no-print-directory", "-C", work, f"VERILATOR_OPT_FAST={opt}",
+               f"SHORT_RUN_OPT={opt}"]
     command += row["test"].split()
     token = jobs.acquire()
     try:

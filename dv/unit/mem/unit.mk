@@ -6,10 +6,9 @@ MEM_RTL := rtl/common/cpn_pkg.sv rtl/common/cpn_tmr_reg.sv rtl/mem/cpn_mem_steer
 	rtl/mem/cpn_mem_bist_port.sv rtl/mem/cpn_mem_wrap.sv rtl/mem/cpn_repair_bus.sv \
 	rtl/mem/cpn_repair_writer.sv
 MEM_TB_DIR := build/test-mem
-# The three testbenches run in under two seconds together at -O1, so their C++ is not
-# optimized
-MEM_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
-	--x-initial unique $(call verilator_opt,-O0) $(VERILATOR_JOBS)
+# The three testbenches run in under two seconds together at -O1
+MEM_VERILATOR = verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
+	--x-initial unique $(VERILATOR_OPT_SHORT) $(VERILATOR_JOBS)
 
 .PHONY: test-mem
 test-mem:

@@ -12,8 +12,8 @@ PKT_SOURCES := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv
 PKT_CSOURCES := $(CURDIR)/dv/unit/pkt/pkt_dpi.cpp $(CURDIR)/dv/model/cpn_rs.cpp
 PKT_SEED ?= 1
 
-# Both builds run their cases in about a second at -O1, so their C++ is not optimized
-PKT_OPT = $(call verilator_opt,-O0)
+# Both builds run their cases in about a second at -O1
+PKT_OPT = $(VERILATOR_OPT_SHORT)
 
 .PHONY: test-pkt
 test-pkt:

@@ -14,8 +14,8 @@ SCAN_HOST_b8 := 8 7 1 23
 
 scan_host_word = $(word $(2),$(SCAN_HOST_$(1)))
 
-# Every build runs its cases in a few seconds at -O1, so its C++ is not optimized
-SCAN_HOST_OPT = $(call verilator_opt,-O0)
+# Every build runs its cases in a few seconds at -O1
+SCAN_HOST_OPT = $(VERILATOR_OPT_SHORT)
 
 .PRECIOUS: $(SCAN_HOST_DIR)/%/Vtb_scan_host
 

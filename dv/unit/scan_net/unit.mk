@@ -16,11 +16,8 @@ SCAN_NET_n2_b16 := 2 16 1 2 13
 SCAN_NET_n1_b32 := 1 32 32 16 14
 SCAN_NET_n64_b32 := 64 32 2 16 15
 
-# Every build runs its cases in about two seconds at -O1, so its C++ is not optimized.
-# A mutant that hangs the network is caught by the cycle watchdog, which takes
-# minutes to reach at -O0, so such rows build at -O1.
-SCAN_NET_OPT_FAST ?= -O0
-SCAN_NET_OPT = $(call verilator_opt,$(SCAN_NET_OPT_FAST))
+# Every build runs its cases in about two seconds at -O1
+SCAN_NET_OPT = $(VERILATOR_OPT_SHORT)
 
 scan_net_word = $(word $(2),$(SCAN_NET_$(1)))
 
