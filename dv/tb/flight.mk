@@ -15,10 +15,12 @@ TOP_TESTS_CFG8 += smoke:1 regs_basic:1 pkt_line_rate:1 pkt_bad_header:1 pkt_trun
   flight_apb_read_only:1 flight_reset_streams:1 flight_reset_streams:2 flight_reset_apb:1 \
   flight_egress_stall:1 flight_software:1 flight_fault_mix:1 flight_fault_mix:2 \
   port_abort_responses:1 port_abort_responses:3 flight_held_responses:1 flight_held_responses:2 \
-  flight_decoder_stall_cut:1 measure_stream_rs16:1
+  flight_decoder_stall_cut:1 flight_short_codewords:1 flight_repair_read_bound:1 \
+  measure_stream_rs16:1
 TOP_TESTS_CFG9 += smoke:1 scan_one_node:1 scan_one_node:2 scan_config_errors:1 flight_tkeep:2
-TOP_TESTS_CFG10 += scan_64_overflow:1 scan_nodes:4 mbx_fail_log:1 flight_software:2
-TOP_TESTS_CFG11 += mem_boot_load_time:1 mem_repair_early:2 flight_software:3
+TOP_TESTS_CFG10 += scan_64_overflow:1 scan_nodes:4 mbx_fail_log:1 flight_software:2 \
+  flight_repair_read_bound:2
+TOP_TESTS_CFG11 += mem_boot_load_time:1 mem_repair_early:2 flight_software:3 flight_repair_read_bound:3
 
 # Flight tests that also apply to the ground top
 TOP_TESTS_CFG0 += port_abort_responses:1

@@ -780,3 +780,44 @@ CPN_TEST(flight_decoder_stall_cut) {
                  "the resent patterns and every response");
   }
 }
+
+// Short codewords back to back at t = 16: the decoder takes one every 2t + 2 = 34 cycles,
+// which is the one case where s_axis_tready falls with room in the packet buffer
+CPN_TEST(flight_short_codewords) {
+  h.set_ingress_valid_probability(1.0);
+  const int packets = 40;
+  const size_t first_record = h.records().size();
+  for (int i = 0; i < packets; ++i) {
+    TxPacket packet = control(0);
+    packet.rs = true;
+    packet.t = 16;
+    h.sender().queue(packet);
+  }
+  h.sender().flush(100000);
+  const TxRecord& first = h.records()[first_record];
+  const TxRecord& last = h.records().back();
+  const double per_packet =
+      static_cast<double>(last.last_cycle - first.first_cycle + 1) / packets;
+  h.info("%d CONTROL packets of 12 port words at t = 16 took %.1f cycles each", packets,
+         per_packet);
+  h.check(per_packet <= 34.0 + 1.0, "%.1f cycles a packet, the decoder takes one every 34",
+          per_packet);
+  h.check(h.sender().rewinds() == 0, "short codewords were dropped");
+}
+
+// A REPAIR_FLAGS read whose access phase starts 8 + 2K cycles after the cycle in which
+// PREADY ended the REPAIR_SEL write sees DONE
+CPN_TEST(flight_repair_read_bound) {
+  h.wait_until([&] { return h.repair_ready(); }, 20000, "repair_ready");
+  const int depth = h.cfg().num_macros <= 8 ? 0 : h.cfg().num_macros <= 64 ? 1 : 2;
+  h.set_apb_gap_probability(0.0);
+  for (int round = 0; round < 20; ++round) {
+    const uint32_t macro = static_cast<uint32_t>(h.random(h.cfg().num_macros));
+    h.apb_access({0x20 * 4, true, macro, 0xF, 0});
+    // The setup phase follows 6 + 2K cycles on, the access phase one cycle later
+    h.cycles(6 + 2 * depth);
+    ApbResult flags = h.apb_access({0x21 * 4, false, 0, 0, 0});
+    h.check(!flags.error && (flags.data & 1) && !(flags.data & 8),
+            "REPAIR_FLAGS %08x at the bound for macro %u, expected DONE", flags.data, macro);
+  }
+}
