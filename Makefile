@@ -22,7 +22,11 @@ TEST_NEEDS =
 # items for those that need more. A target past its limit fails.
 TEST_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 900
-TEST_LIMITS =
+
+# test-scan-net builds five testbenches and test-loader four. On 2 cores of a
+# machine at a load of 20 to 35 they took 689 s and 586 s, and the longest
+# top-level build 199 s.
+TEST_LIMITS = test-scan-net=1200 test-loader=1200
 
 # Jobs of each Verilator build: the job server's under the test runner or make -j,
 # else two

@@ -54,10 +54,11 @@ TOP_TESTS_SIM += smoke:1:0 pkt_fault_mix:1:0 rs_uncorrectable_r1:1:0 scan_nodes:
 TOP_SIM_TIMEOUT ?= 300
 
 # Configurations whose tests run in the simulator only. The simulator compiles and
-# runs one of their tests in 2 to 25 CPU seconds, where a Verilator build of a small
+# runs one of their tests in 2 to 95 CPU seconds, where a Verilator build of a small
 # configuration took 75 to 100 CPU seconds before its first test, and that of 512
-# macros took over 50 minutes. Verilator keeps the default configuration of each top,
-# which runs the most tests, so that coverage can be taken from it.
+# macros had not finished after 61 minutes on a loaded machine. Verilator keeps the
+# default configuration of each top, which runs the most tests, so that coverage can
+# be taken from it.
 TOP_SIM_CFGS := 1 2 3 4 5 6 7 9 10 11
 
 # The runner takes the test lists of every configuration in up to TOP_PARTS parts,
