@@ -18,7 +18,7 @@ module cpn_regs
     output cpn_src_e                       net_owner,
     output logic                           port_abort,
     output logic         [           31:0] scrub_interval,
-    output logic                           scrub_interval_write,
+    output logic                           scrub_interval_lowered,
     output logic         [            7:0] soft_threshold,
     input  logic                           repair_ready,
     input  logic         [            1:0] boot_status,
@@ -192,7 +192,10 @@ module cpn_regs
   assign net_owner = cpn_src_e'(owner_q);
   assign port_abort = abort_q;
   assign scrub_interval = scrub_q;
-  assign scrub_interval_write = do_write && offset == REG_SCRUB_INTERVAL;
+
+  // Flag a write that lowers a running interval, which restarts the scrub's count
+  assign scrub_interval_lowered = do_write && offset == REG_SCRUB_INTERVAL &&
+      reg_req.wdata != '0 && scrub_q != '0 && reg_req.wdata < scrub_q;
   assign soft_threshold = threshold_q;
 
   // ---------------------------------------------------------------------------

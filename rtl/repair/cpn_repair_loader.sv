@@ -26,7 +26,7 @@ module cpn_repair_loader
     output logic        [           1:0] boot_status,
     output logic                         uncorrectable,
     input  logic        [          31:0] scrub_interval,
-    input  logic                         scrub_interval_write,
+    input  logic                         scrub_interval_lowered,
     output logic                         image_applied,
     output logic                         scrub_busy,
     output logic                         scrub_pass_end,
@@ -511,7 +511,7 @@ module cpn_repair_loader
         .rst_n(rst_n),
         .repair_ready(repair_ready),
         .interval(scrub_interval),
-        .interval_write(scrub_interval_write),
+        .interval_lowered(scrub_interval_lowered),
         .read_start(read_start),
         .image_valid(image_valid),
         .image_clean(image_clean),
@@ -543,7 +543,7 @@ module cpn_repair_loader
 
     // The interval, the image verdict and the READ answers are read only by the scrub
     logic unused_scrub;
-    assign unused_scrub = ^{scrub_interval, scrub_interval_write, image_valid, image_clean,
+    assign unused_scrub = ^{scrub_interval, scrub_interval_lowered, image_valid, image_clean,
                            rb_rsp.modified, rb_rsp.pending, rb_rsp.aged, rb_rsp.word};
   end
 

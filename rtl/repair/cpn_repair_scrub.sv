@@ -14,7 +14,7 @@ module cpn_repair_scrub
     /* verilator lint_on SYNCASYNCNET */
     input  logic                           repair_ready,
     input  logic        [            31:0] interval,
-    input  logic                           interval_write,
+    input  logic                           interval_lowered,
     output logic                           read_start,
     input  logic                           image_valid,
     input  logic                           image_clean,
@@ -82,13 +82,13 @@ module cpn_repair_scrub
   logic             [RESTORE_COUNT_W-1:0] restore_count;
   logic                                   last_commit_answer;
 
-  // Count idle cycles from the boot load, the last pass or an interval write
+  // Count idle cycles from the boot load, the last pass or a lowered interval
   assign due = interval != '0 && idle_count >= interval;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_count <= '0;
-    end else if (!repair_ready || state != PASS_WAIT || interval_write) begin
+    end else if (!repair_ready || state != PASS_WAIT || interval_lowered) begin
       idle_count <= '0;
     end else if (idle_count != '1) begin
       idle_count <= idle_count + 1'b1;

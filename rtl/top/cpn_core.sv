@@ -63,7 +63,7 @@ module cpn_core
   cpn_src_e                          net_owner;
   logic                              abort_ctrl;
   logic           [            31:0] scrub_interval;
-  logic                              scrub_interval_write;
+  logic                              scrub_interval_lowered;
   logic                              image_applied;
   logic           [             7:0] soft_threshold;
 
@@ -128,9 +128,9 @@ module cpn_core
   logic                              mbist_ack_valid;
   logic                              mbist_ack_ready;
   cpn_ack_evt_t                      mbist_ack;
-  logic                              resp_valid           [RESP_SOURCES];
-  logic                              resp_ready           [RESP_SOURCES];
-  cpn_resp_beat_t                    resp_beat            [RESP_SOURCES];
+  logic                              resp_valid             [RESP_SOURCES];
+  logic                              resp_ready             [RESP_SOURCES];
+  cpn_resp_beat_t                    resp_beat              [RESP_SOURCES];
   logic                              merged_valid;
   logic                              merged_ready;
   cpn_resp_beat_t                    merged_beat;
@@ -144,34 +144,34 @@ module cpn_core
   logic           [      WORD_W-1:0] status_word;
 
   // Repair bus
-  logic                              rb_src_valid         [  RB_SOURCES];
-  logic                              rb_src_ready         [  RB_SOURCES];
-  cpn_rb_req_t                       rb_src_req           [  RB_SOURCES];
+  logic                              rb_src_valid           [  RB_SOURCES];
+  logic                              rb_src_ready           [  RB_SOURCES];
+  cpn_rb_req_t                       rb_src_req             [  RB_SOURCES];
   logic                              rb_rsp_valid;
   cpn_rb_rsp_t                       rb_rsp;
-  logic                              wrap_req_valid       [           M];
-  cpn_rb_req_t                       wrap_req             [           M];
-  logic                              wrap_rsp_valid       [           M];
-  cpn_rb_rsp_t                       wrap_rsp             [           M];
+  logic                              wrap_req_valid         [           M];
+  cpn_rb_req_t                       wrap_req               [           M];
+  logic                              wrap_rsp_valid         [           M];
+  cpn_rb_rsp_t                       wrap_rsp               [           M];
 
   // MBIST to wrappers
-  cpn_bist_op_t                      bist_op              [           M];
-  logic                              bist_sel             [           M];
-  logic                              bist_raw             [           M];
-  logic                              bist_clear           [           M];
-  cpn_bist_fail_t                    bist_fail            [           M];
-  logic                              bist_sticky          [           M];
+  cpn_bist_op_t                      bist_op                [           M];
+  logic                              bist_sel               [           M];
+  logic                              bist_raw               [           M];
+  logic                              bist_clear             [           M];
+  cpn_bist_fail_t                    bist_fail              [           M];
+  logic                              bist_sticky            [           M];
   logic                              mbist_unrepairable;
   logic           [ MAX_ENGINES-1:0] mbist_busy;
 
   // Correctable-error events for soft repair, taken only in the flight build
-  logic                              ecc_phys_valid       [           M];
-  logic           [            15:0] ecc_phys_col         [           M];
-  logic                              ecc_phys_ready       [           M];
-  logic                              ecc_lost_event       [           M];
+  logic                              ecc_phys_valid         [           M];
+  logic           [            15:0] ecc_phys_col           [           M];
+  logic                              ecc_phys_ready         [           M];
+  logic                              ecc_lost_event         [           M];
   // The wrappers' own loss counts are for testbenches
   // verilator lint_off UNUSEDSIGNAL
-  logic           [             7:0] ecc_lost             [           M];
+  logic           [             7:0] ecc_lost               [           M];
   // verilator lint_on UNUSEDSIGNAL
 
   // Loader and scrub
@@ -194,9 +194,9 @@ module cpn_core
   logic           [            11:0] soft_col;
 
   // Scan ports at full channel width
-  logic           [MAX_CHANNELS-1:0] net_scan_in          [           N];
-  logic           [MAX_CHANNELS-1:0] net_scan_ce          [           N];
-  logic           [MAX_CHANNELS-1:0] net_scan_out         [           N];
+  logic           [MAX_CHANNELS-1:0] net_scan_in            [           N];
+  logic           [MAX_CHANNELS-1:0] net_scan_ce            [           N];
+  logic           [MAX_CHANNELS-1:0] net_scan_out           [           N];
 
   // Registers and mailbox
   cpn_regs #(
@@ -212,7 +212,7 @@ module cpn_core
       .net_owner(net_owner),
       .port_abort(abort_ctrl),
       .scrub_interval(scrub_interval),
-      .scrub_interval_write(scrub_interval_write),
+      .scrub_interval_lowered(scrub_interval_lowered),
       .soft_threshold(soft_threshold),
       .repair_ready(repair_ready),
       .boot_status(boot_status),
@@ -498,7 +498,7 @@ module cpn_core
       .boot_status(boot_status),
       .uncorrectable(loader_uncorrectable),
       .scrub_interval(scrub_interval),
-      .scrub_interval_write(scrub_interval_write),
+      .scrub_interval_lowered(scrub_interval_lowered),
       .image_applied(image_applied),
       .scrub_busy(scrub_busy),
       .scrub_pass_end(scrub_pass_end),

@@ -71,7 +71,7 @@ module tb_loader #(
   logic [1:0] boot_status;
   logic uncorrectable;
   logic [31:0] scrub_interval;
-  logic scrub_interval_write;
+  logic scrub_interval_lowered;
   logic image_applied;
   logic scrub_busy;
   logic scrub_pass_end;
@@ -102,7 +102,7 @@ module tb_loader #(
       .boot_status(boot_status),
       .uncorrectable(uncorrectable),
       .scrub_interval(scrub_interval),
-      .scrub_interval_write(scrub_interval_write),
+      .scrub_interval_lowered(scrub_interval_lowered),
       .image_applied(image_applied),
       .scrub_busy(scrub_busy),
       .scrub_pass_end(scrub_pass_end),
@@ -455,7 +455,7 @@ module tb_loader #(
       end
 
       // An interval write restarts the count as a pass end does
-      if (scrub_interval_write) pass_end_cycle <= cycle + 1;
+      if (scrub_interval_lowered) pass_end_cycle <= cycle + 1;
 
       // A clean image is applied by the boot load or by a clean pass
       if (image_applied != (boot_status == 2'd1 || clean_pass_seen)) begin
@@ -642,11 +642,12 @@ module tb_loader #(
       if (lower_interval > 0 && pass == 1) begin
         repeat (lower_interval + 100) @(negedge clk);
         $display("  %s: interval lowered to %0d at cycle %0d", case_name, lower_interval, cycle);
+        // The register takes the new value at the edge that ends the write cycle
         interval = lower_interval;
-        scrub_interval = lower_interval;
-        scrub_interval_write = 1'b1;
+        scrub_interval_lowered = 1'b1;
         @(negedge clk);
-        scrub_interval_write = 1'b0;
+        scrub_interval = lower_interval;
+        scrub_interval_lowered = 1'b0;
       end
       disturb(changed, changed_macro);
       restores_before = restored_pulses;
@@ -752,7 +753,7 @@ module tb_loader #(
     // The interval counts from the end of the boot load. The ground build
     // ignores it, so it is set there too.
     scrub_interval = (passes_wanted > 0) ? interval : (FLIGHT ? 0 : 7);
-    scrub_interval_write = 1'b0;
+    scrub_interval_lowered = 1'b0;
 
     // Assert the reset by an edge, before the first clock
     rst_n  = 1'b1;
