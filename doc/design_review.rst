@@ -202,9 +202,10 @@ reviewed in the same way, from the requirements and the specification only.
        next pass starts at once and its COMMIT switches reads to a spare
        that was added just before the last COMMIT.
      - medium
-     - A write of ``SCRUB_INTERVAL`` restarts the count, so consecutive
-       COMMITs stay more than the new interval apart. You lower the interval
-       only after the system's memory scrub.
+     - A write that lowers a nonzero ``SCRUB_INTERVAL`` restarts the count,
+       so the next COMMIT comes at least the new interval after the write.
+       You speed up the system's memory scrub before you lower the
+       interval.
      - ``loader_scrub_lower_interval_8`` (loader unit)
    * - N4
      - A RESTORE lands in the middle of a repaired-mode MBIST run and turns

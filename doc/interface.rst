@@ -1804,7 +1804,7 @@ Interval
 value from 1 to 0xFFFFFFFF (about 13.4 s at 320 MHz) sets the time between
 the end of one pass and the start of the next. The interval is counted from
 the cycle in which ``repair_ready`` rises, from the cycle in which a pass
-ends and from the cycle after a write of ``SCRUB_INTERVAL``. When it has
+ends and from the cycle after a write that lowers ``SCRUB_INTERVAL``. When it has
 counted I = ``SCRUB_INTERVAL`` cycles, the next pass starts. The count stops
 at 0xFFFFFFFF and does not wrap.
 If E is the first cycle in which ``repair_ready`` is high, or the first cycle
@@ -1812,19 +1812,24 @@ in which ``SCRUB_STATUS.BUSY`` is low after a pass, ``BUSY`` is high from
 cycle E + I + 1 and the first OTP request of the pass (address 0) is offered
 in cycle E + I + 2. Passes never overlap.
 
-A write of ``SCRUB_INTERVAL`` restarts the count. After a write that the
-register file carries out in cycle w (on APB, the first cycle of the access
-phase), the next pass starts with ``BUSY`` high from cycle w + I + 2, I being
-the new value. A write of zero keeps further passes from starting. A pass that
-has started always runs to its end, and a write in the cycle in which the
-old value is reached does not stop that pass from starting.
+The count is compared with the register in every cycle. A write that lowers
+the interval, from one nonzero value to a smaller nonzero value, restarts
+the count. After such a write, carried out by the register file in cycle w
+(on APB, the first cycle of the access phase), the next pass starts with
+``BUSY`` high from cycle w + I + 2, I being the new value. Any other write
+keeps the count, so a write that turns the scrub on, or raises the interval,
+with a value at or below the count already reached starts a pass at once. A
+write of zero keeps further passes from starting. A pass that has started
+always runs to its end, and a write in the cycle in which the old value is
+reached does not stop that pass from starting.
 
 Two COMMITs to one macro in consecutive passes are therefore always more
 than I cycles apart, I being the value in force when the second pass starts.
 With the system's memory scrub rewriting every word within I cycles, a spare
 column is full when reads switch to it (Memory wrapper and repair, Soft
-repair). Before you lower ``SCRUB_INTERVAL``, you should make the system's
-memory scrub fast enough for the new value.
+repair). Before you lower ``SCRUB_INTERVAL``, you must make the system's
+memory scrub fast enough for the new value. The restart then leaves at least
+I cycles of the faster memory scrub before the next COMMIT.
 
 Length of a pass and share of the repair bus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
