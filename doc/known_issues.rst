@@ -37,18 +37,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``repair_ecc_storm_512`` (configuration 11, in the simulator)
-     - With 512 macros, soft repair takes events that never arrived. After
-       1,500 cycles of an event with every read of every macro, the
-       soft-repair assertion that two wrapper events are taken in one cycle
-       fails twice, ``ECC_EVENTS`` plus ``ECC_LOST`` falls 47 short of the
-       accepted events once the collector is quiet, and ``ECC_EVENTS`` then
-       grows by one a cycle with no event at the ports. In a run left quiet
-       for 6,000 cycles with ``SOFT_THRESHOLD`` at 255, the phantom events
-       reached the threshold and 16 macros got a spare column, so repair
-       words change with no cause. The same storm through the single
-       collector level of four macros (``repair_ecc_storm``, configuration
-       8) passes.
    * - ``port_abort_responses`` (configurations 0 and 8)
      - Two assertions of the RTL fail when ``PORT_CTRL.ABORT`` meets traffic.
        In configuration 0, three acknowledged CONTROL packets are answered

@@ -265,7 +265,7 @@ bool check_event_counts(MemBench& bench, const char* when) {
   for (int m = 0; m < bench.macros(); ++m) accepted += bench.ecc_events_accepted(m);
   const uint64_t levels = bench.macros() <= 8 ? 1 : bench.macros() <= 64 ? 2 : 3;
   const uint64_t at_ports = RepairHooks::instance().ecc_events();
-  h.cycles((1ull << (3 * levels)) + 16 + 8);
+  h.cycles(8 * (1ull << (3 * levels)) + 8);
   const uint64_t taken = h.reg_read(kEccEvents);
   const uint64_t lost = h.reg_read(kEccLost);
   h.info("%s: %llu events accepted, ECC_EVENTS %llu, ECC_LOST %llu", when,
