@@ -230,7 +230,7 @@ reviewed in the same way, from the requirements and the specification only.
      - low
      - AXI4-Stream ports and Throughput state the short-codeword rate as the
        exception.
-     - Text only. Top test requested
+     - ``flight_short_codewords`` (top, flight build)
    * - N7
      - The edge at which an APB write takes effect could be read as the end
        of the access, and then the ``REPAIR_SEL`` bound of 8 + 2K is one
@@ -239,7 +239,7 @@ reviewed in the same way, from the requirements and the specification only.
      - The write takes effect at the edge that ends the first access cycle,
        one edge before ``pready`` ends the access, and the text says where
        the READ is offered. With that edge the bound is exact.
-     - Text only. Top test requested
+     - ``flight_repair_read_bound`` (top, three flight configurations)
    * - N8
      - The register map does not say whether a write to a read-only
        register is an error on the TAP as on APB.

@@ -134,8 +134,8 @@ Weaknesses
        counts them in ``ECC_LOST``, because they may belong to a read made
        before the change. A column can then need a few more events to reach
        ``SOFT_THRESHOLD``.
-   * - Top-level tests of review cases N1, N6 and N7
-     - The flight-top tests of a bad boot image followed by a clean pass,
-       of ``s_axis_tready`` with short RS codewords back to back, and of the
-       ``REPAIR_SEL`` read bound are not written yet. The unit tests and the
-       text cover them (Design review).
+   * - Top-level test of review case N1
+     - The flight-top test of a bad boot image followed by a clean pass,
+       with ``SCRUB_STATUS.APPLIED`` and soft repair held until that pass,
+       is not written yet. The loader and soft-repair unit tests cover the
+       two halves (Design review).
