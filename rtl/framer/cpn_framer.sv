@@ -131,6 +131,10 @@ module cpn_framer
   logic                           advance;
   logic                           bypass_ok;
   logic          [    WORD_W-1:0] feed_data;
+  logic                           port_cut;
+  logic                           fill_now;
+  logic                           offer_held;
+  logic          [    WORD_W-1:0] offer_data;
 
   // Verdict stage
   logic                           info_push;
@@ -258,6 +262,11 @@ module cpn_framer
 
   assign take = sel_valid && in_ready;
 
+  // Switch the body to filler in the cycle the abort arrives, so that the
+  // decoder input never sees a gap between the last port word and the filler
+  assign port_cut = (state == S_BODY) && cur_src == SRC_PORT && abort && !body_fill;
+  assign fill_now = body_fill || port_cut;
+
   // Repeat the take of the header and discard states without the body terms,
   // which keeps the codeword logic off the header registers
   always_comb begin
@@ -273,17 +282,35 @@ module cpn_framer
   assign mbx_ready = sel_src == SRC_MAILBOX && in_ready;
 
   // Move through the body, from the port or from filler after a cut
-  assign advance = (state == S_BODY) && (body_fill ? feed_ok : take);
-  assign feed_data = body_fill ? '0 : sel_data;
+  assign advance = (state == S_BODY) && (fill_now ? feed_ok : take);
+
+  // Keep a word the decoder has not taken on its input when the port is cut.
+  // The port discards that word on the abort, but the decoder must see it
+  // unchanged until it takes it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held <= 1'b0;
+      offer_data <= '0;
+    end else begin
+      offer_held <= dec_in_valid && !dec_in_ready;
+      if (dec_in_valid && !dec_in_ready) offer_data <= feed_data;
+    end
+  end
+
+  always_comb begin
+    if (!fill_now) feed_data = sel_data;
+    else if (offer_held) feed_data = offer_data;
+    else feed_data = '0;
+  end
 
   assign dec_in_valid = (state == S_BODY) && !body_skip && body_rs &&
-      (body_fill ? 1'b1 : sel_valid) && (!cw_start || cw_room);
+      (fill_now ? 1'b1 : sel_valid) && (!cw_start || cw_room);
   assign dec_in_first = cw_start;
   assign dec_in_last = !cw_start && cw_left == '0 && par_left == 4'd1;
   // Spell out the bypass push, which enables every entry of the body queue,
   // so that it stays clear of the codeword logic
   assign bypass_push = (state == S_BODY) && !body_skip && !body_rs && bypass_ok &&
-      avail_words != '0 && (body_fill || sel_valid);
+      avail_words != '0 && (fill_now || sel_valid);
   assign admit_valid = advance && !body_skip && (!body_rs || cw_start);
   assign admit_words = body_rs ? {1'b0, cw_words} : 7'd1;
 
@@ -309,7 +336,8 @@ module cpn_framer
   // Report the worst late fault of the body
   always_comb begin
     tail_cause = late_cause;
-    if (!body_fill && body_has_last && late_cause == CAUSE_NONE) begin
+    if (port_cut) tail_cause = CAUSE_ABORTED;
+    else if (!body_fill && body_has_last && late_cause == CAUSE_NONE) begin
       if (!sel_keep_ok || sel_last != body_end) tail_cause = CAUSE_FRAMING;
     end
   end
@@ -458,33 +486,34 @@ module cpn_framer
 
         // Body words
         S_BODY: begin
-          if (cur_src == SRC_PORT && abort && !body_fill) begin
-            if (body_skip) begin
-              state <= S_HDR0;
-            end else begin
+          if (port_cut && body_skip) begin
+            state <= S_HDR0;
+          end else begin
+            if (port_cut) begin
               body_fill  <= 1'b1;
               late_cause <= CAUSE_ABORTED;
             end
-          end else if (advance) begin
-            if (cw_start) begin
-              cw_left   <= cw_words - 6'd1;
-              par_left  <= body_pw;
-              body_left <= body_left - BODY_W'(1);
-            end else if (!body_rs || cw_left != '0) begin
-              cw_left   <= body_rs ? cw_left - 6'd1 : cw_left;
-              body_left <= body_left - BODY_W'(1);
-            end else begin
-              par_left <= par_left - 4'd1;
-            end
-            if (!body_skip && !body_fill) begin
-              late_cause <= tail_cause;
-              if (body_has_last && sel_last && !body_end) body_fill <= 1'b1;
-            end
-            if (body_end) begin
-              body_fill <= 1'b0;
-              discard_hunt <= 1'b0;
-              if (body_has_last && !body_fill && !body_skip && !sel_last) state <= S_DISCARD;
-              else state <= S_HDR0;
+            if (advance) begin
+              if (cw_start) begin
+                cw_left   <= cw_words - 6'd1;
+                par_left  <= body_pw;
+                body_left <= body_left - BODY_W'(1);
+              end else if (!body_rs || cw_left != '0) begin
+                cw_left   <= body_rs ? cw_left - 6'd1 : cw_left;
+                body_left <= body_left - BODY_W'(1);
+              end else begin
+                par_left <= par_left - 4'd1;
+              end
+              if (!body_skip && !fill_now) begin
+                late_cause <= tail_cause;
+                if (body_has_last && sel_last && !body_end) body_fill <= 1'b1;
+              end
+              if (body_end) begin
+                body_fill <= 1'b0;
+                discard_hunt <= 1'b0;
+                if (body_has_last && !fill_now && !body_skip && !sel_last) state <= S_DISCARD;
+                else state <= S_HDR0;
+              end
             end
           end
         end
@@ -600,6 +629,13 @@ module cpn_framer
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_in_valid && !dec_in_ready |=> dec_in_valid)
   else $error("cpn_framer: decoder input dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) dec_in_valid && !dec_in_ready |=> $stable(
+      feed_data
+  ))
+  else $error("cpn_framer: decoder input changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_BODY && body_rs && !body_skip |-> advance == (dec_in_valid && dec_in_ready))
+  else $error("cpn_framer: body position and decoder input out of step");
   assert property (@(posedge clk) disable iff (!rst_n) state != S_BODY |-> header_take == take)
   else $error("cpn_framer: header take differs from the take");
   assert property (@(posedge clk) disable iff (!rst_n) port_ready && mbx_ready |-> abort)

@@ -94,11 +94,13 @@ module cpn_port_ground (
 
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !tp_in_ready && !tp_out_valid)
   else $error("cpn_port_ground: port active during the reset hold");
-  assert property (@(posedge clk) disable iff (!rst_n) tp_out_valid && !tp_out_ready |=> tp_out_valid)
+  // Port abort discards the word on offer, so valid and data may change with it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_out_valid && !tp_out_ready |=> tp_out_valid || tx_abort)
   else $error("cpn_port_ground: egress valid dropped while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) tp_out_valid && !tp_out_ready |=> $stable(
       tp_out_data
-  ))
+  ) || tx_abort)
   else $error("cpn_port_ground: egress data changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid)
   else $error("cpn_port_ground: ingress valid dropped while stalled");

@@ -438,6 +438,16 @@ module tb_pkt;
     if (rst_n && mbx_overflow) fail("mailbox overflow flagged");
   end
 
+  // Decoder input must hold a stalled word unchanged
+  logic dec_stalled = 1'b0;
+  logic [WORD_W-1:0] dec_stalled_data;
+  always @(posedge clk) begin
+    if (rst_n && dec_stalled && !(u_framer.dec_in_valid && u_framer.feed_data == dec_stalled_data))
+      fail("decoder input dropped or changed while the decoder stalled");
+    dec_stalled <= rst_n && u_framer.dec_in_valid && !u_framer.dec_in_ready;
+    dec_stalled_data <= u_framer.feed_data;
+  end
+
   // ---------------------------------------------------------------------------
   // Dispatch checker
   // ---------------------------------------------------------------------------
@@ -1161,6 +1171,44 @@ module tb_pkt;
     end_case("port_abort");
   endtask
 
+  // Abort a port packet whose first codeword waits at the stalled decoder
+  task automatic case_abort_stalled_decoder();
+    int unsigned words[$];
+    int unsigned payload[$];
+    int seq;
+    int waited;
+    start_case("port_abort_stalled_decoder");
+
+    // Fill the decoder with short codewords at t = 16, without acknowledgements,
+    // because the abort discards responses to the port
+    for (int i = 0; i < 5; i++) send(0, int'(PKT_STREAM), 1, model_seq[0], 0, 1, 16);
+
+    // Send a packet at t = 11 that stops in its first codeword
+    seq = model_seq[0];
+    for (int i = 0; i < 40; i++) payload.push_back($urandom());
+    build_packet(words, int'(PKT_STREAM), 40, seq, 0, 1, 11, FAULT_NONE, payload);
+    for (int i = 0; i < 4; i++) port_q.push_back({2'b00, words[i]});
+
+    // Wait for its first body word to stall at the decoder
+    waited = 0;
+    while (!(port_q.size() <= 1 && u_framer.dec_in_valid && !u_framer.dec_in_ready) &&
+           waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 2000) fail("the cut packet never stalled at the decoder");
+
+    // Abort while the decoder still holds the word off
+    port_abort = 1'b1;
+    repeat (200) @(posedge clk);
+    if (port_q.size() != 0) fail("port words not drained while aborted");
+    exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_ABORTED), seq, 0));
+    port_abort = 1'b0;
+    repeat (20) @(posedge clk);
+    send(0, int'(PKT_STREAM), 40, seq, 1, 1, 11);
+    end_case("port_abort_stalled_decoder");
+  endtask
+
   task automatic case_mailbox_limits();
     start_case("mailbox_length_limit");
     net_owner = SRC_MAILBOX;
@@ -1441,6 +1489,10 @@ module tb_pkt;
     if (selected("abort")) begin
       set_defaults();
       case_abort();
+    end
+    if (selected("abort_stalled")) begin
+      set_defaults();
+      case_abort_stalled_decoder();
     end
     if (selected("mailbox")) begin
       set_defaults();
