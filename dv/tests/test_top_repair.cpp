@@ -257,6 +257,16 @@ int spare_of(const RepairGeom& g, uint64_t word, uint32_t io) {
   return -1;
 }
 
+// Pending and aged bits of one spare column, from a repair-register read
+bool spare_state(MemBench& bench, int macro, int spare, bool* pending, bool* aged) {
+  uint64_t word = 0;
+  uint32_t flags = 0;
+  if (!bench.read_repair_register(macro, &word, &flags)) return false;
+  *pending = (flags >> (8 + spare)) & 1;
+  *aged = (flags >> (12 + spare)) & 1;
+  return true;
+}
+
 // Every accepted event is taken or lost once the wrappers and the collector are quiet,
 // and neither count moves while no event arrives
 bool check_event_counts(MemBench& bench, const char* when) {
@@ -730,13 +740,24 @@ void stuck_column_case(Harness& h, bool in_pass) {
   h.check(spare_of(g, h.repair_word(macro), io) == spare, "spare %d given to IO %u, expected %d",
           spare_of(g, h.repair_word(macro), io), io, spare);
   bench.state(macro).apply(g, RbOp::kAddColumn, 0, io);
+  bool pending = false;
+  bool aged = false;
 
   // The first pass after the ADD_COLUMN ages the spare and the second switches reads. A
   // pass under way when the spare was added may count as the first.
   const size_t first = passes.passes();
   const bool ambiguous = passes.in_pass(added_at);
+  if (!ambiguous && h.check(spare_state(bench, macro, spare, &pending, &aged), "repair-register read ends")) {
+    h.check(pending && !aged, "REPAIR_FLAGS after ADD_COLUMN: pending %d aged %d, expected 1 and 0",
+            pending, aged);
+  }
   if (!passes.wait_pass(first, interval + 2000)) return;
   model_pass(bench);
+  if (h.check(spare_state(bench, macro, spare, &pending, &aged), "repair-register read ends")) {
+    h.info("after the first pass: pending %d aged %d", pending, aged);
+    h.check(ambiguous ? pending == aged : pending && aged,
+            "REPAIR_FLAGS after the first pass: pending %d aged %d", pending, aged);
+  }
   const uint64_t corrected_after_first = bench.corrected_reads(macro);
   if (!passes.wait_pass(first + 1, interval + 2000, false)) return;
   const uint64_t corrected_before_second = bench.corrected_reads(macro);
@@ -752,6 +773,10 @@ void stuck_column_case(Harness& h, bool in_pass) {
   }
   passes.wait_pass(first + 1, 0);
   model_pass(bench);
+  if (h.check(spare_state(bench, macro, spare, &pending, &aged), "repair-register read ends")) {
+    h.check(!pending && !aged, "REPAIR_FLAGS after the second pass: pending %d aged %d, expected 0 and 0",
+            pending, aged);
+  }
   const uint64_t switched = bench.corrected_reads(macro);
 
   // one more interval of traffic through the spare
