@@ -388,3 +388,133 @@ CPN_TEST(repair_scrub_applied_after_bad_boot) {
   h.check((after & 0xFF) == 1, "SOFT_COUNTS %08x once the image is applied, expected one spare added", after);
   h.reg_write(kSoftThreshold, 0);
 }
+
+namespace {
+
+// One ECC event at the port of one macro in each chosen cycle
+struct EventSchedule {
+  int macro = -1;
+  uint32_t word = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t spacing = 1;
+  uint64_t sent = 0;
+  std::vector<uint64_t> cycles;
+};
+
+// Boots the zero image and has soft repair give spare 0 to io through one event at a
+// threshold of one. Leaves the threshold at zero, so later events are only counted.
+bool add_spare(Harness& h, EventSchedule& events, const RepairGeom& g, uint32_t io) {
+  OtpModel::instance().set_image(build_otp_image(std::vector<uint64_t>(h.cfg().num_macros, 0)));
+  h.set_rst_n(false);
+  h.cycles(4);
+  OtpModel::instance().reset();
+  h.set_rst_n(true);
+  if (!h.wait_until([&h] { return h.repair_ready(); }, 20000, "repair_ready")) return false;
+  h.reg_write(kSoftThreshold, 1);
+  events.first = h.cycle() + 2;
+  events.last = events.first;
+  events.spacing = 1;
+  const bool added = h.wait_until([&] { return spare_of(g, h.repair_word(events.macro), io) == 0; }, 200,
+                                  "ADD_COLUMN into spare 0");
+  h.reg_write(kSoftThreshold, 0);
+  return h.check(added, "spare 0 given to IO %u", io);
+}
+
+}  // namespace
+
+// An event that arrives in the four cycles after the COMMIT that switches reads to a
+// spare is lost. Events every ten cycles through the switching pass, at each of ten
+// phases, put exactly one event in that window for four of the phases. The pass that
+// only ages the spare loses nothing.
+CPN_TEST(repair_ecc_lost_at_switch) {
+  h.set_watchdog(400000);
+  PassStarts starts(h);
+  int macro = -1;
+  for (int m = 0; m < h.cfg().num_macros && macro < 0; ++m) {
+    if (macro_geom(h.cfg(), m).spare_cols >= 1) macro = m;
+  }
+  if (!h.check(macro >= 0, "a macro with a spare column")) return;
+  const RepairGeom g = macro_geom(h.cfg(), macro);
+  const uint32_t io = static_cast<uint32_t>(h.random(g.width));
+  const uint32_t addr = static_cast<uint32_t>(h.random(g.depth));
+  EventSchedule events;
+  events.macro = macro;
+  events.word = (1u << 22) | ((addr & 0x3FFF) << 8) | io;
+  h.on_func([&](int m, const uint32_t*, bool, uint32_t*, uint32_t* ecc) {
+    const uint64_t now = h.cycle();
+    if (m != events.macro || now < events.first || now > events.last) return;
+    if ((now - events.first) % events.spacing != 0) return;
+    ecc[0] = events.word;
+    ++events.sent;
+    events.cycles.push_back(now);
+  });
+  struct HookGuard {
+    Harness& h;
+    ~HookGuard() {
+      h.set_func_traffic(false);
+      h.on_func(nullptr);
+    }
+  } guard{h};
+  h.set_func_traffic(true);
+  h.info("macro %d: events for IO %u at address %u", macro, io, addr);
+
+  const uint64_t spacing = 10;
+  const uint64_t span = 400;
+  int lost_in_switch = 0;
+  std::vector<bool> phase_lost(spacing, false);
+  for (uint64_t phase = 0; phase < spacing; ++phase) {
+    if (!add_spare(h, events, g, io)) break;
+
+    // aging pass, then the switching pass, each under events
+    uint32_t lost[2] = {0, 0};
+    for (int pass = 0; pass < 2; ++pass) {
+      h.cycles(64);
+      const uint32_t lost_before = h.reg_read(kEccLost);
+      const uint32_t taken_before = h.reg_read(kEccEvents);
+      const uint64_t sent_before = events.sent;
+      const size_t index = starts.count();
+      h.reg_write(kScrubInterval, 1);
+      if (!h.check(starts.wait(index, 200), "pass %d of phase %llu", pass,
+                   static_cast<unsigned long long>(phase))) {
+        return;
+      }
+      h.reg_write(kScrubInterval, 0);
+      events.first = starts.start(index) + phase;
+      events.last = starts.start(index) + span;
+      events.spacing = spacing;
+      wait_pass_end(h, true);
+      h.check(h.cycle() < events.last, "pass %d ended %llu cycles after its start, within the events",
+              pass, static_cast<unsigned long long>(h.cycle() - starts.start(index)));
+      if (h.cycle() < events.last) h.cycles(events.last - h.cycle());
+      h.cycles(8 * 8 + 8);
+      lost[pass] = h.reg_read(kEccLost) - lost_before;
+      const uint32_t taken = h.reg_read(kEccEvents) - taken_before;
+      const uint64_t sent = events.sent - sent_before;
+      h.check(taken + lost[pass] == sent, "phase %llu pass %d: %u taken and %u lost of %llu events",
+              static_cast<unsigned long long>(phase), pass, taken, lost[pass],
+              static_cast<unsigned long long>(sent));
+    }
+    uint64_t word = h.repair_word(macro);
+    h.check(spare_of(g, word, io) == 0, "spare 0 still gives IO %u", io);
+    h.info("phase %llu: %u events lost in the aging pass, %u in the switching pass",
+           static_cast<unsigned long long>(phase), lost[0], lost[1]);
+    h.check(lost[0] == 0, "phase %llu: %u events lost in the pass that only ages the spare",
+            static_cast<unsigned long long>(phase), lost[0]);
+    h.check(lost[1] <= 1, "phase %llu: %u events lost in the switching pass, at most one expected",
+            static_cast<unsigned long long>(phase), lost[1]);
+    lost_in_switch += static_cast<int>(lost[1]);
+    phase_lost[phase] = lost[1] != 0;
+  }
+
+  // the four phases that lost an event are consecutive, modulo the spacing
+  int runs = 0;
+  for (uint64_t phase = 0; phase < spacing; ++phase) {
+    if (phase_lost[phase] && !phase_lost[(phase + spacing - 1) % spacing]) ++runs;
+  }
+  h.check(runs == 1, "phases that lost an event form %d runs, expected one window", runs);
+  h.info("%d of %llu phases lost an event in the switching pass", lost_in_switch,
+         static_cast<unsigned long long>(spacing));
+  h.check(lost_in_switch == 4, "%d phases lost an event at the switching COMMIT, expected 4 (cycles e + 1 to e + 4)",
+          lost_in_switch);
+}
