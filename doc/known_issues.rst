@@ -31,23 +31,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``port_abort_responses`` (configuration 0)
-     - Three acknowledged CONTROL packets are answered while ``tp_out_ready``
-       is held low, and a STREAM packet stops after its header. When
-       ``PORT_CTRL.ABORT`` is set, the response framer withdraws the word it
-       offers to the full egress stage of the ground port, as Port abort
-       specifies, and the stage discards its words. The common FIFO of that
-       stage (``u_port.u_tx_stage``) then fails its assertion that the
-       producer keeps its valid until the word is taken, because the
-       assertion does not allow for the flush. The design is right. With the
-       assertion qualified by the flush, seeds 1 and 3 pass in the simulator.
-       Configuration 8 passes in Verilator and in the simulator.
+None listed.
 
 Missed figures
 --------------

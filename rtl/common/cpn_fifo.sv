@@ -56,7 +56,7 @@ module cpn_fifo #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) used <= CNT_W'(DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid || flush)
   else $error("cpn_fifo: producer dropped valid while stalled");
 
 endmodule
