@@ -518,3 +518,89 @@ CPN_TEST(repair_ecc_lost_at_switch) {
   h.check(lost_in_switch == 4, "%d phases lost an event at the switching COMMIT, expected 4 (cycles e + 1 to e + 4)",
           lost_in_switch);
 }
+
+// A scrub pass during a repaired-mode MBIST run finds the macro's word different from
+// the image. Its RESTORE is refused and not counted, the run sees no change of
+// steering, and the next pass restores the word.
+CPN_TEST(repair_scrub_restore_under_mbist) {
+  MemBench bench(h);
+  h.set_watchdog(2000000);
+  PassStarts starts(h);
+
+  // boot a random image
+  std::vector<uint64_t> image(bench.macros());
+  for (int m = 0; m < bench.macros(); ++m) image[m] = random_word(h, bench.geom(m));
+  bench.reset_with_image(image);
+  if (!h.wait_until([&h] { return h.repair_ready(); }, 20000, "repair_ready")) return;
+  for (int m = 0; m < bench.macros(); ++m) bench.state(m).apply(bench.geom(m), RbOp::kLoad, image[m], 0);
+  h.cycles(2);
+  bench.check_repair_words("after the boot load");
+  h.reg_write(REG_IRQ_ENABLE, 1u << 2);
+
+  // change the word of the deepest macro with a spare, whose run outlasts a pass
+  int macro = -1;
+  for (int m = 0; m < bench.macros(); ++m) {
+    if (bench.geom(m).spare_cols >= 1 && (macro < 0 || bench.geom(m).depth > bench.geom(macro).depth)) macro = m;
+  }
+  if (!h.check(macro >= 0, "a macro with a spare column")) return;
+  const RepairGeom g = bench.geom(macro);
+  uint64_t forced = image[macro];
+  for (int attempt = 0; attempt < 20 && forced == image[macro]; ++attempt) forced = random_word(h, g);
+  if (forced == image[macro]) forced ^= uint64_t{1} << 8;
+  RepairHooks& hooks = RepairHooks::instance();
+  hooks.force_word(macro, forced);
+  const bool shown = h.wait_until([&] { return h.repair_word(macro) == forced; }, 50, "the forced word");
+  if (!h.check(shown, "repair_word[%d] shows the forced word", macro)) return;
+  bench.state(macro).word = forced;
+  h.info("macro %d forced from %s to %s", macro, describe_word(image[macro]).c_str(),
+         describe_word(forced).c_str());
+
+  // repaired-mode run on that macro
+  for (int m = 0; m < bench.macros(); ++m) bench.array(m).clear_faults();
+  const MarchProgram program = MarchProgram::march_c_minus(0, false);
+  const uint32_t expect = bench.predict(macro, program, false, false).fail ? 1u << (macro % 32) : 0u;
+  MbistCommand command;
+  command.engine_mask = 1u << (macro / 32);
+  command.repaired = true;
+  command.load = true;
+  command.macro_mask = 1u << (macro % 32);
+  command.program = program;
+  bench.send_mbist(command);
+  bool running = false;
+  for (int poll = 0; poll < 5000 && !running; ++poll) running = (h.reg_read(REG_STATUS) >> 4) & 1;
+  if (!h.check(running, "the MBIST run starts")) return;
+  h.info("repaired-mode run on macro %d of depth %u seen at cycle %llu", macro, g.depth,
+         static_cast<unsigned long long>(h.cycle()));
+
+  // a pass during the run refuses the RESTORE
+  h.reg_write(kScrubMismatch, 0);
+  if (!one_pass(h, starts, true)) return;
+  const bool still_running = (h.reg_read(REG_STATUS) >> 4) & 1;
+  h.check(still_running, "the MBIST run outlasts the scrub pass");
+  bench.check_repair_words("after a pass during the run");
+  h.check(h.repair_word(macro) == forced, "macro %d keeps the forced word through the run", macro);
+  uint32_t mismatch = h.reg_read(kScrubMismatch);
+  h.check((mismatch & 0xFFFF) == 0, "SCRUB_MISMATCH %08x after a RESTORE refused under MBIST", mismatch);
+  h.check(!h.irq_scrub_mismatch(), "no scrub-mismatch interrupt for a refused RESTORE");
+  ScrubStatus status = read_scrub_status(h);
+  h.check(status.last == 1 && status.passes == 1, "SCRUB_STATUS last %u passes %u", status.last,
+          status.passes);
+
+  // the run sees one steering throughout
+  auto result = bench.wait_result(2000000);
+  if (h.check(result.has_value(), "repaired-mode MBIST_RESULT")) {
+    bench.check_parallel_result(*result, macro / 32, true, expect);
+  }
+  h.check(!((h.reg_read(REG_STATUS) >> 4) & 1), "STATUS.MBIST_BUSY clear after the result");
+
+  // the next pass restores the word
+  if (!one_pass(h, starts, true)) return;
+  const ScrubPass pass = model_pass(bench);
+  bench.check_repair_words("after the pass that follows the run");
+  h.check(h.repair_word(macro) == image[macro], "macro %d restored to the image word", macro);
+  mismatch = h.reg_read(kScrubMismatch);
+  h.check(pass.restored.size() == 1 && (mismatch & 0xFFFF) == 1 && ((mismatch >> 16) & 0x1FF) == static_cast<uint32_t>(macro),
+          "SCRUB_MISMATCH %08x, expected one RESTORE of macro %d (model restored %zu)", mismatch, macro,
+          pass.restored.size());
+  h.check(h.irq_scrub_mismatch(), "scrub-mismatch interrupt after the RESTORE");
+}
