@@ -187,8 +187,8 @@ reviewed in the same way, from the requirements and the specification only.
        covers spare rows, which cannot be filled before their reads switch.
        A RESTORE after that point only follows an upset of two copies, and
        the specification says what it recovers.
-     - ``image_applied`` check in every loader unit case (boot and passes);
-       top test requested (bad boot image, clean pass, ``APPLIED``)
+     - ``image_applied`` check in every loader unit case (boot and passes),
+       ``repair_scrub_applied_after_bad_boot`` (top, flight build)
    * - N2
      - After a bad boot image, events from an IO that the OTP repairs reach
        soft repair. ADD_COLUMN takes the spare that the OTP marks bad, sets
@@ -196,7 +196,8 @@ reviewed in the same way, from the requirements and the specification only.
      - medium
      - Until ``APPLIED`` is set the table treats every event as with a
        threshold of zero, so nothing is counted or queued.
-     - ``soft_no_image_yet_9`` (soft-repair unit)
+     - ``soft_no_image_yet_9`` (soft-repair unit),
+       ``repair_scrub_applied_after_bad_boot`` (top, flight build)
    * - N3
      - ``SCRUB_INTERVAL`` is lowered below the count already reached, so the
        next pass starts at once and its COMMIT switches reads to a spare
@@ -206,7 +207,8 @@ reviewed in the same way, from the requirements and the specification only.
        so the next COMMIT comes at least the new interval after the write.
        You speed up the system's memory scrub before you lower the
        interval.
-     - ``loader_scrub_lower_interval_8`` (loader unit)
+     - ``loader_scrub_lower_interval_8`` (loader unit),
+       ``repair_scrub_interval_lower`` (top, flight build)
    * - N4
      - A RESTORE lands in the middle of a repaired-mode MBIST run and turns
        on a spare row, so the run's result depends on the grant cycle.
@@ -214,7 +216,8 @@ reviewed in the same way, from the requirements and the specification only.
      - A RESTORE to a macro with ``bist_active`` high answers
        ``RB_ALREADY`` and changes nothing. It is not counted, and the next
        pass sends it again.
-     - ``restore_under_bist_and_spare_flags`` (memory unit)
+     - ``restore_under_bist_and_spare_flags`` (memory unit),
+       ``repair_scrub_restore_under_mbist`` (top, flight build)
    * - N5
      - 585 events held in 512 wrappers and 73 collector stages cannot all be
        counted within the 8^L + 16 cycles stated.
@@ -272,7 +275,8 @@ reviewed in the same way, from the requirements and the specification only.
        that changes a column field or a pending bit, and counts it in
        ``ecc_lost``.
      - ``restore_under_bist_and_spare_flags`` (memory unit, events around
-       the switching COMMIT, checked by the model in every cycle)
+       the switching COMMIT, checked by the model in every cycle),
+       ``repair_ecc_lost_at_switch`` (top, flight build)
    * - N12
      - The APB master and the AXI4-Stream receiver are not reset with
        ``rst_n`` and sample outputs that ``rst_n`` clears in mid-cycle.
@@ -289,7 +293,8 @@ reviewed in the same way, from the requirements and the specification only.
      - The READ answer carries the pending and aged bits, which
        ``REPAIR_FLAGS`` shows in bits 11:8 and 15:12. The text tells you to
        wait for ``PENDING`` to clear before writing a word back.
-     - ``restore_under_bist_and_spare_flags`` (memory unit)
+     - ``restore_under_bist_and_spare_flags`` (memory unit),
+       ``repair_flags_pending_aged`` (top, flight build)
 
 Budgets
 -------
