@@ -399,7 +399,6 @@ struct EventSchedule {
   uint64_t last = 0;
   uint64_t spacing = 1;
   uint64_t sent = 0;
-  std::vector<uint64_t> cycles;
 };
 
 // Boots the zero image and has soft repair give spare 0 to io through one event at a
@@ -447,7 +446,6 @@ CPN_TEST(repair_ecc_lost_at_switch) {
     if ((now - events.first) % events.spacing != 0) return;
     ecc[0] = events.word;
     ++events.sent;
-    events.cycles.push_back(now);
   });
   struct HookGuard {
     Harness& h;
