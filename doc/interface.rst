@@ -286,8 +286,8 @@ An access ends with ``pslverr`` high in these cases:
 The APB4 port and the AXI4-Stream slave are independent sources. Where they
 meet on one resource, the rules of the register and packet sections apply:
 packets from the port and the mailbox are ordered only at packet
-granularity, a ``CTRL`` write applies to responses whose first word leaves
-after the write ends, and ``NET_OWNER`` and ``PORT_CTRL`` writes act as
+granularity, a ``CTRL`` write applies to responses that the response framer
+starts after the write ends, and ``NET_OWNER`` and ``PORT_CTRL`` writes act as
 those registers describe.
 
 Resets of the flight top
@@ -2102,8 +2102,11 @@ Every other register resets to zero, except ``ID``, and the read-only
 registers show their inputs from the first cycle after reset.
 
 A ``CTRL`` write whose ``RESP_T`` is outside 1 to 16 changes nothing and is
-answered with an error. ``RESP_RS`` and ``RESP_T`` apply to responses whose
-first word leaves after the write is answered. ``RESULT_ROUTE`` applies to
+answered with an error. ``RESP_RS`` and ``RESP_T`` apply to responses that
+the response framer starts after the write is answered. A response already
+started keeps its coding, and while the egress port is stalled such a response
+can leave well after the write, so the coding of responses switches once, in
+response order, at some point after the write. ``RESULT_ROUTE`` applies to
 FAIL_LOG and MBIST_RESULT packets started after the write, and a packet
 already started goes to its old destination.
 

@@ -424,10 +424,13 @@ void Harness::on_response(const RxPacket& packet) {
         packet.describe().c_str(), header.seq, response_seq_);
   response_seq_ = (header.seq + 1) & 0xFFFF;
   auto coded_as = [&header](bool rs, int t) { return header.rs == rs && (!rs || header.t == t); };
-  bool before_write = response_first_cycle_ <= ctrl_write_end_;
-  check(coded_as(resp_rs_, resp_t_) || (before_write && coded_as(resp_rs_before_, resp_t_before_)),
+  // Responses started before a CTRL write keep the old coding, so the old coding is
+  // accepted until the first response in the new one
+  bool new_coding = coded_as(resp_rs_, resp_t_);
+  check(new_coding || (old_coding_open_ && coded_as(resp_rs_before_, resp_t_before_)),
         "response %s: RS %d t %d, register CTRL sets RS %d t %d", packet.describe().c_str(),
         header.rs, header.t, resp_rs_, resp_t_);
+  if (new_coding) old_coding_open_ = false;
   check(header.length <= static_cast<uint32_t>(MAX_PAYLOAD_WORDS), "response too long");
 
   switch (header.type) {
@@ -656,7 +659,7 @@ void Harness::note_register_write(uint32_t address, uint32_t data, bool ignored)
   if (ignored || (address & 0xFFC) != CTRL_ADDRESS) return;
   resp_rs_before_ = resp_rs_;
   resp_t_before_ = resp_t_;
-  ctrl_write_end_ = cycle_;
+  old_coding_open_ = true;
   resp_rs_ = cfg_.flight() || (data & 1);
   resp_t_ = (data >> 4) & 0x1F;
   bool owner = (data >> 13) & 1;
@@ -908,7 +911,6 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
   if (tp_out_valid && cfg_.flight() && out_keep_ != 0xF) ++tkeep_errors_;
   if (tp_out_valid && out_ready_) {
     ++out_words_;
-    if (!parser_.in_packet()) response_first_cycle_ = cycle_;
     bool ended = parser_.push(tp_out_data, cycle_);
     if (cfg_.flight() && ended != out_last_) {
       ++tlast_errors_;

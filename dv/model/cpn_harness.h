@@ -366,8 +366,7 @@ class Harness {
   int resp_t_ = 16;
   bool resp_rs_before_ = false;
   int resp_t_before_ = 16;
-  uint64_t ctrl_write_end_ = 0;
-  uint64_t response_first_cycle_ = 0;
+  bool old_coding_open_ = false;  // responses may still carry the coding before CTRL's last write
   bool net_owner_mailbox_ = false;
   bool port_abort_ = false;
   std::map<int, std::function<Application(const Packet&)>> appliers_;
