@@ -8,6 +8,8 @@ BUILD := build
 LOGS := $(BUILD)/logs
 GROUND_F := rtl/ground.f
 GROUND_TOP := cpn_top_ground
+FLIGHT_F := rtl/flight.f
+FLIGHT_TOP := cpn_top_flight
 JOBS ?= $(shell nproc)
 TOP_BUILD ?= build/v-top
 
@@ -64,7 +66,10 @@ include tools/tools.mk
 -include $(sort $(wildcard dv/tb/*.mk))
 -include $(wildcard model/model.mk)
 
-VERILATOR_LINT = verilator --lint-only -Wall --top-module $(GROUND_TOP) -f $(GROUND_F) $(MACRO_SOURCES)
+# Shipped builds as top:file list
+BUILDS := $(GROUND_TOP):$(GROUND_F) $(FLIGHT_TOP):$(FLIGHT_F)
+build_top = $(firstword $(subst :, ,$(1)))
+build_list = $(lastword $(subst :, ,$(1)))
 
 # Synthesis of both tops at the ASAP7 slow corner (SS, RVT). The RAM wrappers
 # tile the fakeregfile and fakeram macros, whose Liberty files come last,
@@ -72,8 +77,6 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(GROUND_TOP) -f $(GRO
 # OpenROAD-flow-scripts folder that holds the ASAP7 platform.
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_DIR := $(BUILD)/synth
-SYNTH_FLIGHT_F := rtl/flight.f
-SYNTH_FLIGHT_TOP := cpn_top_flight
 SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib) \
@@ -92,17 +95,23 @@ $(LOGS):
 lint: lint-verilator lint-slang
 
 lint-verilator: | $(LOGS)
-	@echo "Lint: Verilator -Wall on the ground build"
-	$(VERILATOR_LINT) 2>&1 | tee $(LOGS)/lint-verilator.log
+	@rm -f $(LOGS)/lint-verilator.log
+	@$(foreach build,$(BUILDS),echo "Lint: Verilator -Wall on $(call build_top,$(build))" && \
+	  verilator --lint-only -Wall --top-module $(call build_top,$(build)) \
+	  -f $(call build_list,$(build)) $(MACRO_SOURCES) 2>&1 | tee -a $(LOGS)/lint-verilator.log &&) true
 
 lint-slang: | $(LOGS)
-	@echo "Lint: slang on the ground build"
-	slang --top $(GROUND_TOP) -f $(GROUND_F) $(MACRO_SOURCES) 2>&1 | tee $(LOGS)/lint-slang.log
+	@rm -f $(LOGS)/lint-slang.log
+	@$(foreach build,$(BUILDS),echo "Lint: slang on $(call build_top,$(build))" && \
+	  slang --top $(call build_top,$(build)) -f $(call build_list,$(build)) $(MACRO_SOURCES) \
+	  2>&1 | tee -a $(LOGS)/lint-slang.log &&) true
 
 # Read the whole design the way synthesis does
 elab: | $(LOGS)
-	@echo "Elaboration check of the ground build"
-	$(call elab_check,$(GROUND_TOP),$(GROUND_F),$(MACRO_SOURCES)) 2>&1 | tee $(LOGS)/elab.log
+	@rm -f $(LOGS)/elab.log
+	@$(foreach build,$(BUILDS),echo "Elaboration check of $(call build_top,$(build))" && \
+	  $(call elab_check,$(call build_top,$(build)),$(call build_list,$(build)),$(MACRO_SOURCES)) \
+	  2>&1 | tee -a $(LOGS)/elab.log &&) true
 
 # Synthesize each top, then refuse latches and merged voted copies: top,
 # file list, name
@@ -125,7 +134,7 @@ synth-ground: | $(LOGS)
 	$(call synth_top,$(GROUND_TOP),$(GROUND_F),ground)
 
 synth-flight: | $(LOGS)
-	$(call synth_top,$(SYNTH_FLIGHT_TOP),$(SYNTH_FLIGHT_F),flight)
+	$(call synth_top,$(FLIGHT_TOP),$(FLIGHT_F),flight)
 
 # Run every unit and top-level test
 test: | $(LOGS)

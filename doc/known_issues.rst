@@ -16,10 +16,6 @@ Features not built
 
    * - Feature
      - Reason and effect
-   * - Flight build in ``make lint`` and ``make elab``
-     - The two targets read the ground build only. The flight top passes
-       Verilator ``-Wall``, slang and the elaboration check when they are run
-       by hand on ``rtl/flight.f``, but CI does not run them yet.
    * - Coverage, formal proofs and layout (``make coverage``, ``make formal``,
        ``make pnr``)
      - Not built yet. They join once every unit runs at the top level in
@@ -113,8 +109,3 @@ Weaknesses
        counts them in ``ECC_LOST``, because they may belong to a read made
        before the change. A column can then need a few more events to reach
        ``SOFT_THRESHOLD``.
-   * - Top-level test of review case N1
-     - The flight-top test of a bad boot image followed by a clean pass,
-       with ``SCRUB_STATUS.APPLIED`` and soft repair held until that pass,
-       is not written yet. The loader and soft-repair unit tests cover the
-       two halves (Design review).
