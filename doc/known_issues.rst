@@ -74,11 +74,12 @@ Weaknesses
        drains between RS-coded responses. The requirements set no figure for
        responses.
    * - CI time
-     - The specification aims at 10 minutes for lint, elab and test. The
-       whole ``.ci/run`` took XX8 on all 8 cores and XX2 on 2 cores
-       (``taskset -c 0,1``), with the machine shared by other jobs at a load
-       of about XXLOAD. The figures and the commands that measured them are
-       in the README.
+     - The specification aims at 10 minutes for lint, elab and test. On 8
+       cores ``make test`` took 13.6 minutes and the whole ``.ci/run`` 41.6
+       minutes. On 2 cores ``make test`` took 44.6 minutes and the mutants
+       over 30 minutes, so the 60-minute limit of a 2-core run is not shown
+       to hold. Other jobs loaded the machine to 20 to 35 during these runs.
+       The README gives the figures and the commands that measured them.
    * - Mutant waivers
      - Mutants M06 and M17 change reset values that no port can observe,
        and both keep their waivers in ``dv/mutants/mutants.csv``. M17 is

@@ -79,11 +79,58 @@ make lint elab test mutants
 | `make synth` | Synthesis of the ground top at the ASAP7 slow corner, with the netlist check of the voted registers |
 | `make model` | Murphi model of the link protocol (outside CI, needs rumur) |
 
-The top-level tests run in Verilator, and a subset also runs in the
-simulator (`test-top-sim`). The tools that run each step, with their
-versions, are listed in [tools/README.rst](tools/README.rst). `make synth`
-needs `FLOW_HOME` to name the OpenROAD-flow-scripts folder that holds the
-ASAP7 platform.
+`make test` runs `dv/run_tests.py`. It starts the Verilator builds of the
+top-level testbench first, one per configuration that Verilator runs, and
+starts each test target as soon as the build it needs is done, so every
+build is compiled once and runs all the cases of its configuration. The
+test list of each configuration is taken in up to three parts
+(`test-top-cfg0-part1` and so on) that run side by side. Every make that the
+runner starts shares one job server with `JOBS` slots (the number of cores
+by default), so the builds and the test runs together never use more cores
+than that, and the mutants share one in the same way. To run on fewer
+cores, set `JOBS`, for example `make JOBS=2 test`. A single target can be
+run alone, for example `make test-top-cfg2` or `make test-rs`.
+
+A target that runs past its wall-clock limit fails: `TEST_TIMEOUT` for a test
+target and `BUILD_TIMEOUT` for a build, both 900 s in the Makefile. The
+longest build, the flight testbench, took 180 s and the longest test target
+487 s on 8 cores, and 199 s and 689 s on 2 cores. Within a target, every
+top-level test also stops on its own cycle limit, and each simulation on
+`TOP_TIMEOUT` (Verilator) or `TOP_SIM_TIMEOUT` (the simulator).
+
+Verilator runs the top-level tests of the default ground and flight
+configurations (`CFG_SEL` 0 and 8), so that coverage can be taken from
+them, and the tests that start from random register values. The other
+configurations (`TOP_SIM_CFGS` in `dv/tb/top.mk`) run in the simulator,
+which compiles and runs one of their tests in 2 to 95 CPU seconds, where a
+Verilator build of one configuration took about 100 CPU seconds before its
+first test. The Verilator build of the 512-macro testbench had not finished
+after 61 minutes on a loaded machine. A subset of the default
+configurations runs in both (`test-top-sim`). The tools that run each step,
+with their versions, are listed in [tools/README.rst](tools/README.rst).
+`make synth` needs `FLOW_HOME` to name the OpenROAD-flow-scripts folder
+that holds the ASAP7 platform.
+
+### Run time
+
+| Stage | 8 cores | 2 cores |
+|---|---|---|
+| `make lint elab` | under 1 min | not measured alone |
+| `make test` | 13.6 min | 44.6 min |
+| `make mutants` | 27.1 min | over 30 min, 24 of 30 rows done |
+| whole `.ci/run` | 41.6 min | not measured in one piece |
+
+The 8-core figures come from `HOME=$(mktemp -d) .ci/run` in a clean clone.
+The 2-core test figure comes from `HOME=$(mktemp -d) taskset -c 0,1 .ci/run`,
+run beside it in a second clean clone and stopped after its test stage, and
+the 2-core mutant figure from `taskset -c 2,3 make mutants` in a third clone
+of a later commit, stopped when this page was written. The 8-core mutant
+stage was measured before the mutant copies were built at -O1, when seven
+rows ran to their 900 s limit. Other jobs kept the machine at a load of 20
+to 35 for all but the last 15 minutes of the mutant run, so every figure is
+an upper bound. CI allows 120 minutes, and the run must stay within 60
+minutes on 2 cores. The specification aims at 10 minutes for lint, elab and
+test, which is missed (see [doc/known_issues.rst](doc/known_issues.rst)).
 
 ## Measured results
 
