@@ -72,7 +72,7 @@ make lint elab test mutants
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the ground build |
+| `make lint` | Verilator `-Wall` and slang on the ground and flight builds |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level tests, directed and random on fixed seeds, ending with one `N passed, N failed` line |
 | `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its catching test |
@@ -92,7 +92,8 @@ cores, set `JOBS`, for example `make JOBS=2 test`. A single target can be
 run alone, for example `make test-top-cfg2` or `make test-rs`.
 
 A target that runs past its wall-clock limit fails: `TEST_TIMEOUT` for a test
-target and `BUILD_TIMEOUT` for a build, both 900 s in the Makefile. The
+target and `BUILD_TIMEOUT` for a build, both 900 s in the Makefile, and
+1,200 s for `test-scan-net` and `test-loader` (`TEST_LIMITS`). The
 longest build, the flight testbench, took 180 s and the longest test target
 487 s on 8 cores, and 199 s and 689 s on 2 cores. Within a target, every
 top-level test also stops on its own cycle limit, and each simulation on
