@@ -55,7 +55,8 @@ list_sources = $(shell awk 'function list(name, line) { while ((getline line < n
 # Simulation models of the RAM macros, read by every build that holds a RAM wrapper
 MACROS_F := $(wildcard dv/macros/macros.f)
 MACRO_SOURCES = $(call list_sources,$(MACROS_F))
-MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers
+MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers \
+  flight-port scrub soft-repair
 
 # Optimization of the mutant copies. At -O0, mutants that hang a testbench did not
 # reach its cycle watchdog within the testbench's own time limit on a loaded machine.
