@@ -26,7 +26,7 @@ import threading
 import time
 
 CASE_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
-FIGURE_LINE = re.compile(r"^(Stream efficiency|RS detection|BIRA coverage|Boot load)")
+FIGURE_LINE = re.compile(r"^(Stream efficiency|RS detection|BIRA coverage|Boot load|Scrub pass)")
 
 
 class JobServer:
