@@ -7,23 +7,23 @@ chain of nodes and hosts, and runs MBIST, redundancy analysis and voted
 repair registers for up to 512 SRAM macros.
 
 ```
-             +------------------------------- cpn_core -------------------------------+
- test port   |  +--------+   +---------+   +---------+   +----------+                  |
- ----------->|->| framer |-->| RS dec  |-->| CRC-32  |-->| pkt buf  |--+               |
-             |  +--------+   +---------+   +---------+   +----------+  |               |
- TAP ------->|  regs, mailbox ---^                               dispatch               |
-             |                                                    |  |  |  |            |
-             |        +-------------------------------------------+  |  |  +-- CONTROL |
-             |        v                                              |  v               |
-             |   net root -> node 0 -> node 1 -> ... -> node N-1     |  MBIST engines    |
-             |                 |         |                |          |   + analyzers    |
-             |               host 0    host 1         host N-1       v       |          |
-             |                 |         |                |     repair bus <-+          |
-             |                 +---- response merger -----+          |                  |
-             |                             |                  memory wrappers (TMR)    |
- responses <-|<-- resp framer (CRC, RS) <--+                         |                  |
-             +------------------------------------------------------|------------------+
-                     per core: scan in/out, shift, capture, CE       per macro: raw port, repair word
+                +--------------------------------- cpn_core ---------------------------------+
+ test port or   |  +--------+   +--------+   +--------+   +---------+                        |
+ AXI4-Stream -->|->| framer |-->| RS dec |-->| CRC-32 |-->| pkt buf |--> dispatch            |
+                |  +--------+   +--------+   +--------+   +---------+     |  |  |  |          |
+ TAP or APB4 -->|  regs, mailbox ----^                                    |  |  |  +- CONTROL|
+                |                                                         |  |  v             |
+                |   +-----------------------------------------------------+  |  MBIST engines |
+                |   v                                                        |  + analyzers   |
+                |  net root -> node 0 -> node 1 -> ... -> node N-1           v     |          |
+                |               |         |                 |          repair bus <+          |
+                |             host 0    host 1          host N-1        ^   ^    |            |
+                |               +----- response merger -----+           |   |    v            |
+                |                           |              OTP loader --+   |  memory         |
+ responses   <--|<-- resp framer (CRC, RS) <+              and scrub        |  wrappers (TMR) |
+                |                                          soft repair -----+  ECC events     |
+                +----------------------------------------------------------------------------+
+                   per core: scan in/out, shift, capture, CE      per macro: raw port, repair word
 ```
 
 ## Features
@@ -54,9 +54,18 @@ repair registers for up to 512 SRAM macros.
 - MBIST engines for up to 32 macros each with March programs of up to 16
   elements, and a redundancy analyzer per engine with must-repair and an
   exact search over spare rows.
+- Flight repair scrub: at a programmed interval the loader re-reads and
+  checks the OTP image, restores every unmodified macro whose voted word
+  differs, raises the scrub-mismatch interrupt, and commits spares added by
+  soft repair in two steps.
+- Flight soft repair: ECC events from every wrapper through a pipelined
+  round-robin tree, a 16-entry counter table per (macro, physical column),
+  and ADD_COLUMN at a programmed threshold, never onto a spare found bad.
+- RAM wrappers that keep arrays up to 4,096 bits in flops and tile the
+  ASAP7 fakeregfile and fakeram macros above that.
 
-What is not built yet (scrub and soft repair, coverage,
-formal and layout) is listed in [doc/known_issues.rst](doc/known_issues.rst).
+What is not built yet (coverage, formal proofs and layout) is listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 The specification of every port, packet and register is
 [doc/interface.rst](doc/interface.rst), the review of the plan is
 [doc/design_review.rst](doc/design_review.rst), and the register header for
@@ -75,8 +84,8 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the ground and flight builds |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level tests, directed and random on fixed seeds, ending with one `N passed, N failed` line |
-| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its catching test |
-| `make synth` | Synthesis of the ground top at the ASAP7 slow corner, with the netlist check of the voted registers |
+| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (40 rows), each applied to a copy and run against its catching test |
+| `make synth` | Synthesis of both tops at the ASAP7 slow corner with the RAM macros, and the netlist check of the voted registers |
 | `make model` | Murphi model of the link protocol (outside CI, needs rumur) |
 
 `make test` runs `dv/run_tests.py`. It starts the Verilator builds of the
@@ -138,11 +147,13 @@ test, which is missed (see [doc/known_issues.rst](doc/known_issues.rst)).
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Test-port bits reaching chains, 4 KiB packets, B = 32, CRC only | at least 95% | 99.7% | `make test` (`measure_stream_crc`) |
-| Same, RS at t = 16 | at least 84% | 87.0% | `make test` (`measure_stream_rs16`) |
+| Same, RS at t = 16 | at least 84% | 87.0% | `make test` (`measure_stream_rs16`, configuration 0) |
+| Same, flight top, RS at t = 16 | at least 84% | 87.0% | `make test` (`measure_stream_rs16`, configuration 8) |
 | RS codewords with t+1 to t+4 errors flagged, t = 8 to 16, 10,000 codewords | at least 99.9% | 100.00% | `make test` (`test-rs`) |
 | Analyzer repairs found against the exhaustive search, 10,000 maps | at least 98% | 100.00% | `make test` (`test-bira`) |
-| Boot load of 512 macros at t = 16, OTP word every 4 cycles | within 6,000 cycles | 5,323 cycles | `make test` (`test-loader`) |
-| Ground top at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | +120.5 ps by the layout estimate of synthesis, 144,263 cells; -70.1 ps on seven endpoints with ideal clocks | `make synth` |
+| Boot load of 512 macros at t = 16, OTP word every 4 cycles | within 6,000 cycles | 5,324 cycles | `make test` (`test-loader`) |
+| One scrub pass of 512 macros, every macro restored | at most 6,500 cycles (specification) | 6,355 cycles | `make test` (`repair_scrub_pass_time`, configuration 11) |
+| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +625.3 ps by the layout estimate of synthesis and +217.6 ps with ideal clocks, 162,651 cells; flight +632.2 ps and +360.0 ps, 170,704 cells | `make synth` |
 
-The synthesis figure is the estimate of synthesis for the routed design. No
-layout has been run, so no figure here is a sign-off timing result.
+The synthesis figures are estimates of synthesis. No layout has been run, so
+no figure here is a sign-off timing result, and hold is not timed.
