@@ -14,22 +14,16 @@
 #include "../model/mem/cpn_otp_model.h"
 #include "../model/mem/cpn_repair_hooks.h"
 #include "../model/mem/cpn_scrub_model.h"
+#include "repair_util.h"
 #include "top_util.h"
 
 using namespace cpn;
 using namespace cpn::mem;
+using namespace cpn::repair_test;
 
 namespace {
 
-// Register byte addresses and fields
-constexpr uint32_t kScrubInterval = 0x02 * 4;
-constexpr uint32_t kSoftThreshold = 0x03 * 4;
-constexpr uint32_t kScrubStatus = 0x30 * 4;
-constexpr uint32_t kScrubMismatch = 0x31 * 4;
-constexpr uint32_t kSoftStatus = 0x32 * 4;
-constexpr uint32_t kSoftCounts = 0x33 * 4;
-constexpr uint32_t kEccEvents = 0x34 * 4;
-constexpr uint32_t kEccLost = 0x35 * 4;
+// Interrupt bits
 constexpr uint32_t kIrqUnrepairable = 1u << 0;
 constexpr uint32_t kIrqUncorrectable = 1u << 1;
 constexpr uint32_t kIrqScrubMismatch = 1u << 2;
@@ -40,18 +34,6 @@ constexpr int kOtpLatency = 4;
 constexpr uint64_t kPassBound512 = 6500;
 
 bool flight(Harness& h) { return h.cfg().build == 1; }
-
-// Scrub status fields
-struct ScrubStatus {
-  bool busy;
-  uint32_t last;
-  uint32_t passes;
-};
-
-ScrubStatus scrub_status(Harness& h) {
-  uint32_t value = h.reg_read(kScrubStatus);
-  return {(value & 1) != 0, (value >> 1) & 3, value >> 16};
-}
 
 // Random repair word that uses some of the macro's own spares
 uint64_t random_word(Harness& h, const RepairGeom& g) {
@@ -108,43 +90,6 @@ bool force_word(MemBench& bench, int macro, uint64_t word) {
                            "repair_word to show the forced word");
   bench.state(macro).word = word;
   return h.check(seen, "repair_word[%d] shows the word forced into all three copies", macro);
-}
-
-// Open-ended traffic on one macro with the system's memory scrub: one access in every
-// scrub_every rewrites the next address with its last value, so every word is rewritten
-// once in depth x scrub_every cycles. The rest are random reads and writes. Setting
-// paused stops new accesses.
-struct TrafficControl {
-  bool paused = false;
-  uint32_t next_scrub = 0;
-  uint64_t count = 0;
-  uint64_t sweeps = 0;
-};
-
-MemBench::Generator memory_traffic(MemBench& bench, int macro, int scrub_every,
-                                   std::shared_ptr<TrafficControl> control) {
-  MemBench* bench_ptr = &bench;
-  return [bench_ptr, macro, scrub_every, control](FuncOp* op) {
-    if (control->paused) return false;
-    MemBench& b = *bench_ptr;
-    const RepairGeom g = b.geom(macro);
-    const auto& shadow = b.shadow(macro);
-    if (++control->count % static_cast<uint64_t>(scrub_every) == 0) {
-      const uint32_t addr = control->next_scrub;
-      control->next_scrub = (addr + 1) % g.depth;
-      if (control->next_scrub == 0) ++control->sweeps;
-      auto known = shadow.find(addr);
-      op->we = true;
-      op->addr = addr;
-      op->data = known != shadow.end() ? known->second : b.random_data(g.width);
-      return true;
-    }
-    const uint32_t addr = static_cast<uint32_t>(b.h.random(g.depth));
-    op->addr = addr;
-    op->we = shadow.find(addr) == shadow.end() || b.h.chance(0.3);
-    op->data = op->we ? b.random_data(g.width) : RawBits();
-    return true;
-  };
 }
 
 // Reads of a few known addresses in every cycle, for event storms
@@ -239,23 +184,6 @@ ScrubPass model_pass(MemBench& bench, bool image_read_clean = true) {
 uint32_t read_irq(Harness& h) { return h.reg_read(REG_IRQ_STATUS); }
 
 void clear_irq(Harness& h) { h.reg_write(REG_IRQ_STATUS, kIrqAll); }
-
-// First macro with at least min_spares spare columns and at most max_depth words
-int pick_macro(MemBench& bench, uint32_t min_spares, uint32_t max_depth) {
-  for (int m = 0; m < bench.macros(); ++m) {
-    const RepairGeom g = bench.geom(m);
-    if (g.spare_cols >= min_spares && g.depth <= max_depth) return m;
-  }
-  return -1;
-}
-
-// Spare column that the macro's word gives to io, or -1
-int spare_of(const RepairGeom& g, uint64_t word, uint32_t io) {
-  for (uint32_t j = 0; j < g.spare_cols; ++j) {
-    if (word_col_en(word, j) && word_col_io(word, j) == io) return static_cast<int>(j);
-  }
-  return -1;
-}
 
 // Pending and aged bits of one spare column, from a repair-register read
 bool spare_state(MemBench& bench, int macro, int spare, bool* pending, bool* aged) {
@@ -390,14 +318,14 @@ CPN_TEST(repair_scrub_restore) {
          static_cast<unsigned long long>(passes.start(0) - ready), interval);
   h.check(offset >= -1 && offset <= 1, "first pass %lld cycles off I + 2 after repair_ready",
           static_cast<long long>(offset));
-  ScrubStatus status = scrub_status(h);
+  ScrubStatus status = read_scrub_status(h);
   h.check(status.busy && status.passes == 0, "SCRUB_STATUS during the pass: busy %d passes %u",
           status.busy, status.passes);
   passes.wait_pass(0, 0);
   ScrubPass pass = model_pass(bench);
   bench.check_repair_words("after the first scrub pass");
   h.check(pass.restored.size() == forced.size(), "model restored %zu macros", pass.restored.size());
-  status = scrub_status(h);
+  status = read_scrub_status(h);
   h.check(!status.busy && status.last == 1 && status.passes == 1,
           "SCRUB_STATUS after a clean pass: busy %d last %u passes %u", status.busy, status.last,
           status.passes);
@@ -534,7 +462,7 @@ CPN_TEST(repair_scrub_bad_image) {
   h.check(h.irq_uncorrectable() && !h.irq_scrub_mismatch(), "uncorrectable interrupt only");
   uint32_t irq = read_irq(h);
   h.check((irq & kIrqAll) == kIrqUncorrectable, "IRQ_STATUS %08x after a bad image", irq);
-  ScrubStatus status = scrub_status(h);
+  ScrubStatus status = read_scrub_status(h);
   h.check(!status.busy && status.last == 2 && status.passes == 1,
           "SCRUB_STATUS after a bad pass: busy %d last %u passes %u", status.busy, status.last,
           status.passes);
@@ -553,7 +481,7 @@ CPN_TEST(repair_scrub_bad_image) {
   model_pass(bench);
   bench.check_repair_words("after a pass with a corrected image");
   h.check(h.irq_scrub_mismatch() && !h.irq_uncorrectable(), "scrub-mismatch interrupt only");
-  status = scrub_status(h);
+  status = read_scrub_status(h);
   h.check(status.last == 1 && status.passes == 2, "SCRUB_STATUS last %u passes %u", status.last,
           status.passes);
   bench.check_repair_register(macro, "after the restore");
@@ -665,7 +593,7 @@ CPN_TEST(repair_scrub_reset) {
            static_cast<unsigned long long>(offset), ready ? "clean" : "late");
     h.check(passes.boot_reads() == boot_reads + 1, "the boot load read OTP word 0 once again");
     bench.check_repair_register(macro, "after rst_n in a pass");
-    ScrubStatus status = scrub_status(h);
+    ScrubStatus status = read_scrub_status(h);
     h.check(!status.busy && status.last == 0 && status.passes == 0,
             "SCRUB_STATUS after rst_n: busy %d last %u passes %u", status.busy, status.last,
             status.passes);
@@ -1088,7 +1016,7 @@ CPN_TEST(repair_scrub_pass_time) {
   h.reg_write(kScrubInterval, next_interval);
   const uint64_t deadline = passes.start(0) + 4 * passes.bound();
   bool busy = true;
-  while (busy && h.cycle() < deadline) busy = scrub_status(h).busy;
+  while (busy && h.cycle() < deadline) busy = read_scrub_status(h).busy;
   const uint64_t busy_fell = h.cycle();
   if (!h.check(!busy, "SCRUB_STATUS.BUSY falls within %llu cycles",
                static_cast<unsigned long long>(4 * passes.bound()))) {

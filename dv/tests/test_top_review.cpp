@@ -11,34 +11,14 @@
 #include "../model/mem/cpn_otp_model.h"
 #include "../model/mem/cpn_repair_hooks.h"
 #include "../model/mem/cpn_scrub_model.h"
+#include "repair_util.h"
 #include "top_util.h"
 
 using namespace cpn;
 using namespace cpn::mem;
+using namespace cpn::repair_test;
 
 namespace {
-
-// Register byte addresses
-constexpr uint32_t kScrubInterval = 0x02 * 4;
-constexpr uint32_t kSoftThreshold = 0x03 * 4;
-constexpr uint32_t kScrubStatus = 0x30 * 4;
-constexpr uint32_t kScrubMismatch = 0x31 * 4;
-constexpr uint32_t kSoftCounts = 0x33 * 4;
-constexpr uint32_t kEccEvents = 0x34 * 4;
-constexpr uint32_t kEccLost = 0x35 * 4;
-
-// Scrub status fields
-struct ScrubStatus {
-  bool busy;
-  uint32_t last;
-  bool applied;
-  uint32_t passes;
-};
-
-ScrubStatus read_scrub_status(Harness& h) {
-  const uint32_t value = h.reg_read(kScrubStatus);
-  return {(value & 1) != 0, (value >> 1) & 3, ((value >> 3) & 1) != 0, value >> 16};
-}
 
 // Cycles OTP word 0 was requested after the boot load, one per scrub pass
 class PassStarts {
@@ -84,58 +64,6 @@ bool one_pass(Harness& h, PassStarts& starts, bool applied_before) {
   h.reg_write(kScrubInterval, 0);
   if (!h.check(started, "a scrub pass starts after SCRUB_INTERVAL is written with 1")) return false;
   return wait_pass_end(h, applied_before);
-}
-
-// First macro with at least min_spares spare columns and at most max_depth words
-int pick_macro(MemBench& bench, uint32_t min_spares, uint32_t max_depth) {
-  for (int m = 0; m < bench.macros(); ++m) {
-    const RepairGeom g = bench.geom(m);
-    if (g.spare_cols >= min_spares && g.depth <= max_depth) return m;
-  }
-  return -1;
-}
-
-// Spare column that the word gives to io, or -1
-int spare_of(const RepairGeom& g, uint64_t word, uint32_t io) {
-  for (uint32_t j = 0; j < g.spare_cols; ++j) {
-    if (word_col_en(word, j) && word_col_io(word, j) == io) return static_cast<int>(j);
-  }
-  return -1;
-}
-
-// Reads and writes of one macro with the system's memory scrub, which rewrites one
-// address in every scrub_every accesses. sweeps counts the whole passes over the macro.
-struct Traffic {
-  bool paused = false;
-  uint32_t next_scrub = 0;
-  uint64_t count = 0;
-  uint64_t sweeps = 0;
-};
-
-MemBench::Generator macro_traffic(MemBench& bench, int macro, int scrub_every,
-                                  std::shared_ptr<Traffic> control) {
-  MemBench* bench_ptr = &bench;
-  return [bench_ptr, macro, scrub_every, control](FuncOp* op) {
-    if (control->paused) return false;
-    MemBench& b = *bench_ptr;
-    const RepairGeom g = b.geom(macro);
-    const auto& shadow = b.shadow(macro);
-    if (++control->count % static_cast<uint64_t>(scrub_every) == 0) {
-      const uint32_t addr = control->next_scrub;
-      control->next_scrub = (addr + 1) % g.depth;
-      if (control->next_scrub == 0) ++control->sweeps;
-      auto known = shadow.find(addr);
-      op->we = true;
-      op->addr = addr;
-      op->data = known != shadow.end() ? known->second : b.random_data(g.width);
-      return true;
-    }
-    const uint32_t addr = static_cast<uint32_t>(b.h.random(g.depth));
-    op->addr = addr;
-    op->we = shadow.find(addr) == shadow.end() || b.h.chance(0.3);
-    op->data = op->we ? b.random_data(g.width) : RawBits();
-    return true;
-  };
 }
 
 // Random repair word that uses some of the macro's own spares
@@ -214,8 +142,8 @@ CPN_TEST(repair_flags_pending_aged) {
   const uint32_t io = static_cast<uint32_t>(h.random(g.width));
   const uint32_t colsel = static_cast<uint32_t>(h.random(g.col_mux));
   h.info("macro %d: IO %u stuck at column select %u", macro, io, colsel);
-  auto control = std::make_shared<Traffic>();
-  bench.set_generator(macro, macro_traffic(bench, macro, 2, control));
+  auto control = std::make_shared<TrafficControl>();
+  bench.set_generator(macro, memory_traffic(bench, macro, 2, control));
   bench.start_traffic(false);
   h.wait_until([&] { return control->sweeps >= 1; }, 20 * g.depth, "the first sweep of the memory scrub");
   bench.add_stuck_column(macro, io, colsel, h.chance(0.5));
@@ -334,8 +262,8 @@ CPN_TEST(repair_scrub_applied_after_bad_boot) {
   const uint32_t io = static_cast<uint32_t>(h.random(g.width));
   const uint32_t colsel = static_cast<uint32_t>(h.random(g.col_mux));
   h.info("macro %d: IO %u stuck at column select %u", macro, io, colsel);
-  auto control = std::make_shared<Traffic>();
-  bench.set_generator(macro, macro_traffic(bench, macro, 2, control));
+  auto control = std::make_shared<TrafficControl>();
+  bench.set_generator(macro, memory_traffic(bench, macro, 2, control));
   bench.start_traffic(false);
   h.wait_until([&] { return control->sweeps >= 1; }, 20 * g.depth, "the first sweep of the memory scrub");
   bench.add_stuck_column(macro, io, colsel, h.chance(0.5));
