@@ -110,3 +110,10 @@ Weaknesses
        counts them in ``ECC_LOST``, because they may belong to a read made
        before the change. A column can then need a few more events to reach
        ``SOFT_THRESHOLD``.
+   * - Port abort withdraws ``m_axis_tvalid``
+     - ``PORT_CTRL.ABORT`` drops the response word on offer without a
+       handshake, which the AXI4-Stream rules forbid, and a response partly
+       sent loses its remaining words. It is meant for a receiver that has
+       stopped. A receiver that is still live sees a truncated packet and a
+       TVALID that fell before TREADY, and must be resynchronized by the
+       system.

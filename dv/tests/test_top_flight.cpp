@@ -21,22 +21,6 @@ const std::set<uint32_t>& listed_offsets() {
   return offsets;
 }
 
-void setup_network(ScanSession& scan, int frames, bool compare) {
-  Harness& h = scan.h;
-  for (int k = 0; k < h.cfg().num_nodes; ++k)
-    for (int c = 0; c < h.cfg().channels; ++c)
-      scan.set_chain(k, c, 1 + static_cast<int>(h.random(frames)));
-  scan.configure_all(frames, frames, compare, 32, true);
-}
-
-TxPacket control(uint32_t word, bool ack_req = false) {
-  TxPacket packet;
-  packet.type = PKT_CONTROL;
-  packet.payload = {word};
-  packet.ack_req = ack_req;
-  return packet;
-}
-
 void clear_counters(Harness& h) {
   for (int cause = CAUSE_HEADER; cause <= CAUSE_ABORTED; ++cause)
     h.reg_write(REG_ERR_BASE + 4 * cause, 0);

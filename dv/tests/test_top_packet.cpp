@@ -5,27 +5,6 @@
 
 using namespace cpn;
 
-namespace {
-
-// Configure every node, set random chains up to the pattern length
-void setup_network(ScanSession& scan, int frames, bool compare) {
-  Harness& h = scan.h;
-  for (int k = 0; k < h.cfg().num_nodes; ++k)
-    for (int c = 0; c < h.cfg().channels; ++c)
-      scan.set_chain(k, c, 1 + static_cast<int>(h.random(frames)));
-  scan.configure_all(frames, frames, compare, 32, true);
-}
-
-TxPacket control(uint32_t word, bool ack_req = false) {
-  TxPacket packet;
-  packet.type = PKT_CONTROL;
-  packet.payload = {word};
-  packet.ack_req = ack_req;
-  return packet;
-}
-
-}  // namespace
-
 // Back-to-back packets with random backpressure on both sides
 CPN_TEST(pkt_line_rate) {
   ScanSession scan(h);

@@ -7,14 +7,6 @@ using namespace cpn;
 
 namespace {
 
-TxPacket control(uint32_t word, bool ack_req = false) {
-  TxPacket packet;
-  packet.type = PKT_CONTROL;
-  packet.payload = {word};
-  packet.ack_req = ack_req;
-  return packet;
-}
-
 // Random active set with packed slots and random gaps; chains up to L
 std::vector<std::pair<int, NodeConfig>> random_records(Harness& h, ScanSession& scan, int frames,
                                                        int active_count, int* frame_bits,
