@@ -305,3 +305,11 @@ efficiency of 1,024 / 1,027 = 99.7%, RS efficiency at t = 16 of 1,024 / 1,179
 codeword, a delay buffer peak near 100 of 256 words, and a miscorrection
 chance of about 2 x 10^-5 at t = 8. No path was found that clearly cannot
 close at 320 MHz.
+
+For the flight ports, repair scrub and soft repair, the reviewers recomputed
+and found to hold: an image of 1,179 words in 19 codewords, a boot load of
+about 5,320 cycles, one scrub pass of 512 macros in about 6,379 cycles with
+the repair bus free (bound 6,500) and about 12,511 cycles with every other
+source requesting (bound 12,800), a wait of at most four cycles for any other
+repair-bus source, an interval range of 2^32 cycles (13.42 s at 320 MHz),
+and the widths of the new register fields.
