@@ -41,6 +41,14 @@ def copy_tree(destination):
         shutil.copy2(path, target)
 
 
+def keep_log(work, log_path):
+    """Keep a copy's log beside it and remove the copy, whose builds fill the disk"""
+    kept = work + ".log"
+    shutil.move(log_path, kept)
+    shutil.rmtree(work, ignore_errors=True)
+    return kept
+
+
 def run_row(row, root, timeout, jobs, opt):
     work = os.path.join(root, row["id"])
     copy_tree(work)
@@ -73,9 +81,10 @@ def run_row(row, root, timeout, jobs, opt):
             except subprocess.TimeoutExpired:
                 os.killpg(proc.pid, signal.SIGKILL)
                 proc.wait()
-                return row, "timeout", log_path
+                return row, "timeout", keep_log(work, log_path)
     finally:
         jobs.release(token)
+    log_path = keep_log(work, log_path)
     with open(log_path, errors="replace") as handle:
         text = handle.read()
     cases = CASE.findall(text)
