@@ -32,8 +32,23 @@ None listed.
 Missed figures
 --------------
 
-None listed. The figures are in the README, each with the make target that
-measured it.
+The other figures are in the README, each with the make target that measured
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Best figure and reason
+   * - CI time
+     - The specification aims at 10 minutes for lint, elab and test, which
+       took 10.8 minutes on 6 cores and 28.1 minutes on 2 cores. The whole
+       ``.ci/run`` took 28.8 minutes on 6 cores. On 2 cores the mutant stage
+       runs at about one row a minute, so the whole run comes to about 68
+       minutes, over the 60-minute limit for a 2-core machine. Every mutant
+       copy builds its own Verilator testbench, which is most of that time.
+       The README gives the figures and the commands that measured them.
 
 Weaknesses
 ----------
@@ -73,13 +88,6 @@ Weaknesses
      - One idle cycle follows every response packet, and the RS encoder
        drains between RS-coded responses. The requirements set no figure for
        responses.
-   * - CI time
-     - The specification aims at 10 minutes for lint, elab and test. On 8
-       cores ``make test`` took 13.6 minutes and the whole ``.ci/run`` 41.6
-       minutes. On 2 cores ``make test`` took 44.6 minutes and the mutants
-       over 30 minutes, so the 60-minute limit of a 2-core run is not shown
-       to hold. Other jobs loaded the machine to 20 to 35 during these runs.
-       The README gives the figures and the commands that measured them.
    * - Mutant waivers
      - Mutants M06 and M17 change reset values that no port can observe,
        and both keep their waivers in ``dv/mutants/mutants.csv``. M17 is

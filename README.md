@@ -123,24 +123,23 @@ that holds the ASAP7 platform.
 
 ### Run time
 
-| Stage | 8 cores | 2 cores |
+| Stage | 6 cores | 2 cores |
 |---|---|---|
-| `make lint elab` | under 1 min | not measured alone |
-| `make test` | 13.6 min | 44.6 min |
-| `make mutants` | 27.1 min | over 30 min, 24 of 30 rows done |
-| whole `.ci/run` | 41.6 min | not measured in one piece |
+| `make lint elab test` | 10.8 min | 28.1 min |
+| `make mutants` (40 rows) | 18.1 min | about 40 min (22 of 40 rows killed in 22 min when stopped) |
+| whole `.ci/run` | 28.8 min | about 68 min |
 
-The 8-core figures come from `HOME=$(mktemp -d) .ci/run` in a clean clone.
-The 2-core test figure comes from `HOME=$(mktemp -d) taskset -c 0,1 .ci/run`,
-run beside it in a second clean clone and stopped after its test stage, and
-the 2-core mutant figure from `taskset -c 2,3 make mutants` in a third clone
-of a later commit, stopped when this page was written. The 8-core mutant
-stage was measured before the mutant copies were built at -O1, when seven
-rows ran to their 900 s limit. Other jobs kept the machine at a load of 20
-to 35 for all but the last 15 minutes of the mutant run, so every figure is
-an upper bound. CI allows 120 minutes, and the run must stay within 60
-minutes on 2 cores. The specification aims at 10 minutes for lint, elab and
-test, which is missed (see [doc/known_issues.rst](doc/known_issues.rst)).
+Both runs were started together from clean clones of the same commit with
+`HOME=$(mktemp -d) CI=true taskset -c 2-7 bash .ci/run` and
+`HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run`, so each shared the
+machine's memory and disk with the other. The 2-core mutant stage was
+stopped before its end and its figure is extrapolated at the rate it had
+reached. The longest test target was `test-loader` (286 s of its 1,200 s
+limit on 6 cores), and the three Verilator builds took 81 to 85 s each. CI
+allows 120 minutes, and a run on 2 cores must stay within 60 minutes, which
+the mutant stage misses (see [doc/known_issues.rst](doc/known_issues.rst)).
+The specification aims at 10 minutes for lint, elab and test, which is also
+missed.
 
 ## Measured results
 
