@@ -102,9 +102,8 @@ run alone, for example `make test-top-cfg2` or `make test-rs`.
 
 A target that runs past its wall-clock limit fails: `TEST_TIMEOUT` for a test
 target and `BUILD_TIMEOUT` for a build, both 900 s in the Makefile, and
-1,200 s for `test-scan-net` and `test-loader` (`TEST_LIMITS`). The
-longest build, the flight testbench, took 180 s and the longest test target
-487 s on 8 cores, and 199 s and 689 s on 2 cores. Within a target, every
+1,200 s for `test-scan-net` and `test-loader` (`TEST_LIMITS`), whose
+measured times are given under Run time. Within a target, every
 top-level test also stops on its own cycle limit, and each simulation on
 `TOP_TIMEOUT` (Verilator) or `TOP_SIM_TIMEOUT` (the simulator).
 
