@@ -8,20 +8,18 @@ import re
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mutants"))
+from run_mutants import apply_row  # noqa: E402
+
 # Concurrent assertions of the RTL, which the proof front end does not take
 CONCURRENT = re.compile(r"assert\s+property\s*\(.*?\)\s*(else\s*\$error\(.*?\))?\s*;", re.S)
 
 
-def apply_row(row, lines):
+def apply_mutant(row, lines):
     """Apply the row's fault the way the mutant runner does."""
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            sys.exit(f"prove_mutant: line of {row['id']} is gone")
-        index = matches[0]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    index = apply_row(row, lines)
+    if index is None:
+        sys.exit(f"prove_mutant: line of {row['id']} is gone")
     print(f"prove_mutant: {row['id']} applied at {row['file']}:{index + 1}", flush=True)
 
 
@@ -65,7 +63,7 @@ def main():
     for path in copies:
         lines = texts[path].split("\n")
         if path == row["file"]:
-            apply_row(row, lines)
+            apply_mutant(row, lines)
         text = "\n".join(lines)
         for name in names:
             text = re.sub(rf"\b{name}\b", f"{name}_mutant", text)

@@ -41,6 +41,21 @@ def copy_tree(destination):
         shutil.copy2(path, target)
 
 
+def apply_row(row, lines):
+    """Apply the row's fault to the file's lines; return the line index, or None if gone"""
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Follow a line that edits above it have moved: the nearest line of the same text
+        matches = sorted((abs(i - index), i) for i, text in enumerate(lines)
+                         if text.strip() == row["old"])
+        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+            return None
+        index = matches[0][1]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    return index
+
+
 def keep_log(work, log_path):
     """Keep a copy's log beside it and remove the copy, whose builds fill the disk"""
     kept = work + ".log"
@@ -55,16 +70,8 @@ def run_row(row, root, timeout, jobs, opt):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that edits above it have moved: the nearest line of the same text
-        matches = sorted((abs(i - index), i) for i, text in enumerate(lines)
-                         if text.strip() == row["old"])
-        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
-            return row, "line-gone", ""
-        index = matches[0][1]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    if apply_row(row, lines) is None:
+        return row, "line-gone", ""
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(work, "mutant.log")
