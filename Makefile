@@ -66,6 +66,7 @@ include tools/tools.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(sort $(wildcard dv/tb/*.mk))
 -include $(wildcard model/model.mk)
+-include $(sort $(wildcard dv/coverage/*.mk dv/formal/*.mk dv/mutants/*.mk syn/*.mk))
 
 # Shipped builds as top:file list
 BUILDS := $(GROUND_TOP):$(GROUND_F) $(FLIGHT_TOP):$(FLIGHT_F)
