@@ -21,7 +21,7 @@ TOP_SIM_F := $(TOP_BUILD)/sim/files.f
 TOP_SIM_DEPS := $(TOP_SIM_LIB) $(TOP_SIM_F) $(TOP_BUILD)/rs_vectors.txt
 
 TOP_VERILATE = verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps --top-module tb_top \
-  -I$(CURDIR) --x-assign unique $(VERILATOR_JOBS) $(VERILATOR_OPT)
+  -I$(CURDIR) --x-assign unique $(VERILATOR_JOBS) $(VERILATOR_OPT) $(COVERAGE_VERILATOR_FLAGS)
 
 # Tests of each configuration as TEST:SEED, run in the build folder, where the RS
 # vectors of reedsolo and galois are written first (see tb_cfg_pkg for the
@@ -124,14 +124,16 @@ $(TOP_BUILD)/rs_vectors.txt: dv/tests/gen_rs_vectors.py
 	@mkdir -p $(@D)
 	@flock $(TOP_BUILD)/rs_vectors.lock sh -c 'test -s $@ -a $@ -nt $< || python3 $< $@ --seed 1'
 
-# Run a list of TEST:SEED with one binary: binary, tests, extra run arguments, log, name tag
+# Run a list of TEST:SEED with one binary: binary, tests, extra run arguments, log, name tag,
+# coverage data name prefix
 define top_run
-	@mkdir -p $(LOGS)
+	@mkdir -p $(LOGS) $(COVERAGE_DATA)
 	@cd $(TOP_BUILD) && rm -f $(CURDIR)/$(4) && status=0 && \
 	for item in $(2); do \
 	  test=$${item%%:*}; seed=$${item##*:}; \
 	  echo "Running $$test with seed $$seed" | tee -a $(CURDIR)/$(4); \
-	  timeout $(TOP_TIMEOUT) $(CURDIR)/$(1) +test=$$test +seed=$$seed $(3) 2>&1 | \
+	  timeout $(TOP_TIMEOUT) $(CURDIR)/$(1) +test=$$test +seed=$$seed $(3) \
+	    $(call coverage_file,$(6).$$test.$$seed$(if $(5),.$(5))) 2>&1 | \
 	    tee -a $(CURDIR)/$(4); \
 	  code=$${PIPESTATUS[0]}; \
 	  if [ $$code -ne 0 ]; then status=1; \
@@ -199,7 +201,7 @@ test-top-sim: $(TOP_SIM_DEPS)
 # TOP_RUN_TAG and TOP_RUN_LOG
 .PHONY: top-run-list top-sim-list
 top-run-list: $(TOP_BUILD)/cfg$(TOP_RUN_CFG)/tb_top
-	$(call top_run,$<,$(TOP_RUN_TESTS),$(TOP_RUN_ARGS),$(TOP_RUN_LOG),$(TOP_RUN_TAG))
+	$(call top_run,$<,$(TOP_RUN_TESTS),$(TOP_RUN_ARGS),$(TOP_RUN_LOG),$(TOP_RUN_TAG),test-top.cfg$(TOP_RUN_CFG))
 
 top-sim-list: $(TOP_SIM_DEPS)
 	$(call top_sim_run,$(addsuffix :$(TOP_RUN_CFG),$(TOP_RUN_TESTS)),$(TOP_RUN_LOG),$(TOP_RUN_TAG))

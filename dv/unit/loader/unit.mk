@@ -39,10 +39,12 @@ LOADER_CASES := \
 	"loader_scrub_lower_interval_8 flight_8 clean_8 +passes=2 +interval=1500 +lower_interval=5"
 
 UNIT_TESTS += test-loader
+COVERAGE_RUNS += $(shell printf '%s\n' $(LOADER_CASES) | \
+	awk '{ print "test-loader." $$2 "." $$1 ".$(LOADER_SEED)" }')
 
 .PHONY: test-loader
 test-loader:
-	@mkdir -p $(LOADER_BUILD) $(dir $(LOADER_LOG))
+	@mkdir -p $(LOADER_BUILD) $(dir $(LOADER_LOG)) $(COVERAGE_DATA)
 	@: > $(LOADER_LOG)
 	@python3 $(LOADER_DIR)/gen_loader_images.py --out $(LOADER_BUILD)/images --seed $(LOADER_SEED) \
 		| tee -a $(LOADER_LOG)
@@ -53,7 +55,7 @@ test-loader:
 		for bench in $$pair; do \
 			build=$${bench%_*}; macros=$${bench#*_}; flight=0; \
 			if [ $$build = flight ]; then flight=1; fi; \
-			$(LOADER_VERILATOR) -GNUM=$$macros -GFLIGHT=$$flight -Mdir $(LOADER_BUILD)/tb_$$bench \
+			$(LOADER_VERILATOR) $(COVERAGE_VERILATOR_FLAGS) -GNUM=$$macros -GFLIGHT=$$flight -Mdir $(LOADER_BUILD)/tb_$$bench \
 				-o tb_loader > $(LOADER_BUILD)/build-$$bench.log 2>&1 & \
 		done; \
 		for job in $$(jobs -p); do wait $$job || status=1; done; \
@@ -64,7 +66,8 @@ test-loader:
 		set -- $$entry; name=$$1; bench=$$2; image=$$3; shift 3; \
 		timeout 120 $(LOADER_BUILD)/tb_$$bench/tb_loader +name=$$name +image=$$image \
 			+dir=$(LOADER_BUILD)/images $$* \
-			+verilator+rand+reset+2 +verilator+seed+$(LOADER_SEED) > $(LOADER_BUILD)/run.log 2>&1; \
+			+verilator+rand+reset+2 +verilator+seed+$(LOADER_SEED) \
+			$(call coverage_file,test-loader.$$bench.$$name.$(LOADER_SEED)) > $(LOADER_BUILD)/run.log 2>&1; \
 		rc=$$?; cat $(LOADER_BUILD)/run.log | tee -a $(LOADER_LOG); \
 		if [ $$rc -ne 0 ] || ! grep -q "^PASS $$name" $(LOADER_BUILD)/run.log; then \
 			grep -q "^FAIL $$name" $(LOADER_BUILD)/run.log || \

@@ -1,6 +1,7 @@
 # Memory wrapper, repair bus and REPAIR writer unit tests
 
 UNIT_TESTS += test-mem
+COVERAGE_RUNS += test-mem.tb_mem.7 test-mem.tb_rb_40.3 test-mem.tb_rb_200.5
 
 MEM_RTL := rtl/common/cpn_pkg.sv rtl/common/cpn_tmr_reg.sv rtl/mem/cpn_mem_steer.sv \
 	rtl/mem/cpn_mem_bist_port.sv rtl/mem/cpn_mem_wrap.sv rtl/mem/cpn_repair_bus.sv \
@@ -8,11 +9,11 @@ MEM_RTL := rtl/common/cpn_pkg.sv rtl/common/cpn_tmr_reg.sv rtl/mem/cpn_mem_steer
 MEM_TB_DIR := build/test-mem
 # The three testbenches run in under two seconds together at -O1
 MEM_VERILATOR = verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
-	--x-initial unique $(VERILATOR_OPT_SHORT) $(VERILATOR_JOBS)
+	--x-initial unique $(VERILATOR_OPT_SHORT) $(VERILATOR_JOBS) $(COVERAGE_VERILATOR_FLAGS)
 
 .PHONY: test-mem
 test-mem:
-	@mkdir -p $(MEM_TB_DIR) build/logs
+	@mkdir -p $(MEM_TB_DIR) build/logs $(COVERAGE_DATA)
 	@echo "test-mem: building tb_mem"
 	@$(MEM_VERILATOR) --top-module tb_mem -Idv/unit/mem $(MEM_RTL) dv/unit/mem/tb_mem.sv \
 		-Mdir $(MEM_TB_DIR)/tb_mem -o tb_mem > $(MEM_TB_DIR)/build-tb_mem.log 2>&1 || \
@@ -25,7 +26,9 @@ test-mem:
 	done
 	@status=0; : > build/logs/test-mem.log; \
 	for bin in "tb_mem/tb_mem +seed=7" "tb_rb_40/tb_rb +seed=3" "tb_rb_200/tb_rb +seed=5"; do \
+		set -- $$bin; data=$${1%/*}.$${2#+seed=}; \
 		timeout 120 $(MEM_TB_DIR)/$$bin +verilator+rand+reset+2 +verilator+seed+11 \
+			$(call coverage_file,test-mem.$$data) \
 			> $(MEM_TB_DIR)/run.log 2>&1 || status=1; \
 		cat $(MEM_TB_DIR)/run.log | tee -a build/logs/test-mem.log; \
 	done; \

@@ -11,23 +11,26 @@ PKT_SOURCES := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv
   $(MACRO_SOURCES)
 PKT_CSOURCES := $(CURDIR)/dv/unit/pkt/pkt_dpi.cpp $(CURDIR)/dv/model/cpn_rs.cpp
 PKT_SEED ?= 1
+COVERAGE_RUNS += test-pkt.ground.$(PKT_SEED) test-pkt.flight.$(PKT_SEED)
 
 # Both builds run their cases in about a second at -O1
 PKT_OPT = $(VERILATOR_OPT_SHORT)
 
 .PHONY: test-pkt
 test-pkt:
-	@mkdir -p $(PKT_BUILD) build/logs
+	@mkdir -p $(PKT_BUILD) build/logs $(COVERAGE_DATA)
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  --top-module tb_pkt -Mdir $(PKT_BUILD) $(VERILATOR_JOBS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD) $(VERILATOR_JOBS) $(COVERAGE_VERILATOR_FLAGS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate.log 2>&1 || \
 	  (cat $(PKT_BUILD)/verilate.log; exit 1)
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight $(VERILATOR_JOBS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz +define+FLIGHT \
+	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight $(VERILATOR_JOBS) $(COVERAGE_VERILATOR_FLAGS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz +define+FLIGHT \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate-flight.log 2>&1 || \
 	  (cat $(PKT_BUILD)/verilate-flight.log; exit 1)
 	set -o pipefail; ( echo "Ground build"; \
-	  timeout 900 $(PKT_BUILD)/Vtb_pkt +seed=$(PKT_SEED) $(PKT_ARGS) && \
+	  timeout 900 $(PKT_BUILD)/Vtb_pkt +seed=$(PKT_SEED) $(PKT_ARGS) \
+	    $(call coverage_file,test-pkt.ground.$(PKT_SEED)) && \
 	  echo "Flight build" && \
-	  timeout 900 $(PKT_BUILD)/flight/Vtb_pkt +seed=$(PKT_SEED) +prefix=flight_ $(PKT_ARGS) ) \
+	  timeout 900 $(PKT_BUILD)/flight/Vtb_pkt +seed=$(PKT_SEED) +prefix=flight_ $(PKT_ARGS) \
+	    $(call coverage_file,test-pkt.flight.$(PKT_SEED)) ) \
 	  | tee build/logs/test-pkt.log

@@ -12,6 +12,8 @@ SCAN_HOST_b32 := 32 32 4 21
 SCAN_HOST_b16 := 16 3 16 22
 SCAN_HOST_b8 := 8 7 1 23
 
+COVERAGE_RUNS += $(foreach build,$(SCAN_HOST_BUILDS),test-scan-host.$(build).$(call scan_host_word,$(build),4))
+
 scan_host_word = $(word $(2),$(SCAN_HOST_$(1)))
 
 # Every build runs its cases in a few seconds at -O1
@@ -26,12 +28,14 @@ $(SCAN_HOST_DIR)/%/Vtb_scan_host: $(SCAN_HOST_SOURCES)
 	  -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  +define+TB_BUS=$(call scan_host_word,$*,1) +define+TB_CHANNELS=$(call scan_host_word,$*,2) \
 	  +define+TB_DEPTH=$(call scan_host_word,$*,3) \
-	  --top-module tb_scan_host -Mdir $(@D) $(SCAN_HOST_OPT) $(VERILATOR_JOBS) $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
+	  $(COVERAGE_VERILATOR_FLAGS) --top-module tb_scan_host -Mdir $(@D) $(SCAN_HOST_OPT) $(VERILATOR_JOBS) $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -30 $(@D)/build.log; exit 1)
 
 $(SCAN_HOST_DIR)/%.log: $(SCAN_HOST_DIR)/%/Vtb_scan_host
 	@echo "Running scan host testbench $*"
-	@set -o pipefail; timeout 300 $< +seed=$(call scan_host_word,$*,4) 2>&1 | sed 's/^\(PASS\|FAIL\) /\1 scan_host_$*_/' > $@.tmp; \
+	@mkdir -p $(COVERAGE_DATA)
+	@set -o pipefail; timeout 300 $< +seed=$(call scan_host_word,$*,4) \
+	  $(call coverage_file,test-scan-host.$*.$(call scan_host_word,$*,4)) 2>&1 | sed 's/^\(PASS\|FAIL\) /\1 scan_host_$*_/' > $@.tmp; \
 	  status=$$?; cat $@.tmp; mv $@.tmp $@; \
 	  grep -q "scan host testbench done: 0 errors" $@ && ! grep -q "%Error" $@ && [ $$status -eq 0 ]
 

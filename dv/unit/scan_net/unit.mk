@@ -19,6 +19,8 @@ SCAN_NET_n64_b32 := 64 32 2 16 15
 # Every build runs its cases in about two seconds at -O1
 SCAN_NET_OPT = $(VERILATOR_OPT_SHORT)
 
+COVERAGE_RUNS += $(foreach build,$(SCAN_NET_BUILDS),test-scan-net.$(build).$(call scan_net_word,$(build),5))
+
 scan_net_word = $(word $(2),$(SCAN_NET_$(1)))
 
 .PRECIOUS: $(SCAN_NET_DIR)/%/Vtb_scan_net
@@ -30,13 +32,15 @@ $(SCAN_NET_DIR)/%/Vtb_scan_net: $(SCAN_NET_SOURCES)
 	  -Wno-MULTIDRIVEN -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  +define+TB_NODES=$(call scan_net_word,$*,1) +define+TB_BUS=$(call scan_net_word,$*,2) \
 	  +define+TB_CHANNELS=$(call scan_net_word,$*,3) +define+TB_DEPTH=$(call scan_net_word,$*,4) \
-	  --top-module tb_scan_net -Mdir $(@D) $(VERILATOR_JOBS) \
+	  $(COVERAGE_VERILATOR_FLAGS) --top-module tb_scan_net -Mdir $(@D) $(VERILATOR_JOBS) \
 	  $(SCAN_NET_OPT) $(SCAN_NET_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -30 $(@D)/build.log; exit 1)
 
 $(SCAN_NET_DIR)/%.log: $(SCAN_NET_DIR)/%/Vtb_scan_net
 	@echo "Running scan network testbench $*"
-	@set -o pipefail; timeout 300 $< +seed=$(call scan_net_word,$*,5) 2>&1 | sed 's/^\(PASS\|FAIL\) /\1 scan_net_$*_/' > $@.tmp; \
+	@mkdir -p $(COVERAGE_DATA)
+	@set -o pipefail; timeout 300 $< +seed=$(call scan_net_word,$*,5) \
+	  $(call coverage_file,test-scan-net.$*.$(call scan_net_word,$*,5)) 2>&1 | sed 's/^\(PASS\|FAIL\) /\1 scan_net_$*_/' > $@.tmp; \
 	  status=$$?; cat $@.tmp; mv $@.tmp $@; \
 	  grep -q "scan network testbench done: 0 errors" $@ && ! grep -q "%Error" $@ && [ $$status -eq 0 ]
 

@@ -28,15 +28,17 @@ SOFT_CASES := \
 	"soft_no_image_yet_9 9 +threshold=2 +hot=90 +enable_at=4000 +cycles=8000"
 
 UNIT_TESTS += test-soft-repair
+COVERAGE_RUNS += $(shell printf '%s\n' $(SOFT_CASES) | \
+	awk '{ print "test-soft-repair.tb_" $$2 "." $$1 ".$(SOFT_SEED)" }')
 
 .PHONY: test-soft-repair
 test-soft-repair:
-	@mkdir -p $(SOFT_BUILD) $(dir $(SOFT_LOG))
+	@mkdir -p $(SOFT_BUILD) $(dir $(SOFT_LOG)) $(COVERAGE_DATA)
 	@: > $(SOFT_LOG)
 	@echo "test-soft-repair: building the testbench at $(SOFT_SIZES) macros" | tee -a $(SOFT_LOG)
 	@status=0; \
 	for macros in $(SOFT_SIZES); do \
-		$(SOFT_VERILATOR) -GNUM=$$macros -Mdir $(SOFT_BUILD)/tb_$$macros -o tb_soft_repair \
+		$(SOFT_VERILATOR) $(COVERAGE_VERILATOR_FLAGS) -GNUM=$$macros -Mdir $(SOFT_BUILD)/tb_$$macros -o tb_soft_repair \
 			> $(SOFT_BUILD)/build-$$macros.log 2>&1 || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then tail -n 20 $(SOFT_BUILD)/build-*.log; \
@@ -45,7 +47,8 @@ test-soft-repair:
 	for entry in $(SOFT_CASES); do \
 		set -- $$entry; name=$$1; macros=$$2; shift 2; \
 		timeout 120 $(SOFT_BUILD)/tb_$$macros/tb_soft_repair +name=$$name $$* +seed=$(SOFT_SEED) \
-			+verilator+rand+reset+2 +verilator+seed+$(SOFT_SEED) > $(SOFT_BUILD)/run.log 2>&1; \
+			+verilator+rand+reset+2 +verilator+seed+$(SOFT_SEED) \
+			$(call coverage_file,test-soft-repair.tb_$$macros.$$name.$(SOFT_SEED)) > $(SOFT_BUILD)/run.log 2>&1; \
 		rc=$$?; cat $(SOFT_BUILD)/run.log | tee -a $(SOFT_LOG); \
 		if [ $$rc -ne 0 ] || ! grep -q "^PASS $$name" $(SOFT_BUILD)/run.log; then \
 			grep -q "^FAIL $$name" $(SOFT_BUILD)/run.log || \
