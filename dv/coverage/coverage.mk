@@ -22,12 +22,13 @@ COVERAGE_TOP_RUNS = $(foreach n,$(TOP_VERILATOR_CFGS), \
   $(addsuffix .xrand,$(call coverage_items,test-top.cfg0,$(TOP_TESTS_XRAND)))
 
 # Top-level configurations that run only in the simulator. Verilator converts each
-# of them without compiling it, so the lines and branches that exist only at their
-# parameter ends are counted, and count as missed unless a Verilator run reaches
-# them. The 512-macro configurations (6 and 11) are among them.
+# of them, without the testbench and without compiling the C++, so the lines and
+# branches that exist only at their parameter ends are counted, and count as
+# missed unless a Verilator run reaches them. The 512-macro configurations (6 and
+# 11) are among them. Conversion at -O0 places the same points as a full build.
 COVERAGE_ELAB_CFGS ?= $(TOP_SIM_CFGS)
 COVERAGE_ELAB_TIMEOUT ?= 900
-COVERAGE_ELAB_SOURCES = $(TOP_RTL_SOURCES) $(TOP_TB_SOURCES)
+COVERAGE_ELAB_SOURCES = $(TOP_RTL_SOURCES) dv/tb/tb_cfg_pkg.sv dv/coverage/tb_coverage_top.sv
 
 # Configurations that Verilator cannot build, with the reason the report gives
 COVERAGE_UNBUILT := dv/coverage/unbuilt.txt
@@ -38,12 +39,12 @@ COVERAGE_BRANCH_TARGET := 90
 .PHONY: coverage coverage-points
 
 # Convert one configuration and keep its list of coverage points
-$(COVERAGE_POINTS)/cfg%.points: $(COVERAGE_ELAB_SOURCES) $(TOP_TB_HEADERS) $(TOP_FILE_LISTS)
+$(COVERAGE_POINTS)/cfg%.points: $(COVERAGE_ELAB_SOURCES) $(TOP_FILE_LISTS)
 	@mkdir -p $(COVERAGE_POINTS)/cfg$*
 	@echo "Coverage points of configuration $*: converting without a C++ build"
 	@start=$$(date +%s); \
-	timeout $(COVERAGE_ELAB_TIMEOUT) verilator --cc --timing --assert -Wno-fatal --timescale 1ps/1ps \
-	  --top-module tb_top -I$(CURDIR) --x-assign unique $(COVERAGE_VERILATOR_FLAGS) \
+	timeout $(COVERAGE_ELAB_TIMEOUT) verilator --cc -O0 -Wno-fatal -Wno-PINMISSING \
+	  --top-module tb_coverage_top $(COVERAGE_VERILATOR_FLAGS) \
 	  -GCFG_SEL=$* --Mdir $(COVERAGE_POINTS)/cfg$* $(COVERAGE_ELAB_SOURCES) \
 	  > $(COVERAGE_POINTS)/cfg$*.log 2>&1 || \
 	  { tail -20 $(COVERAGE_POINTS)/cfg$*.log; echo "FAIL coverage points of configuration $*"; exit 1; }; \

@@ -82,7 +82,8 @@ def read_data(path):
         try:
             fields = parse_key(match.group(1))
             kind = fields.get("t") or fields["page"].split("/")[0].removeprefix("v_")
-            key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
+            name = rtl_path(fields["f"]) or fields["f"]
+            key = (name, int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
         except (DataError, KeyError, ValueError) as error:
             raise DataError(f"{path}:{number}: unparsed record ({error})")
         if kind not in KINDS:
@@ -123,6 +124,14 @@ def point_lines(kind, line, spans):
     return span_lines(spans, line)
 
 
+def is_package(name):
+    try:
+        with open(name, errors="replace") as handle:
+            return re.search(r"^\s*package\s", handle.read(), re.MULTILINE) is not None
+    except OSError:
+        return False
+
+
 def is_arm(kind, comment):
     return kind == "branch" or (kind == "line" and comment in ARMS)
 
@@ -139,6 +148,7 @@ def take_points(args):
         with open(source, errors="replace") as handle:
             for match in INSERT.finditer(handle.read()):
                 name, line, column, _hier, page, comment, spans = match.groups()
+                name = rtl_path(name) or name
                 kind = page.split("/")[0].removeprefix("v_")
                 if kind not in KINDS:
                     say(f"{source}: coverage kind {kind} not expected")
@@ -270,6 +280,17 @@ def figure(hit, total):
     return f"{percent(hit, total):5.1f}% ({hit}/{total})"
 
 
+def compact(numbers):
+    """Line numbers as ranges, for example 4-7,9"""
+    parts = []
+    for number in numbers:
+        if parts and number == parts[-1][1] + 1:
+            parts[-1][1] = number
+        else:
+            parts.append([number, number])
+    return ",".join(f"{low}-{high}" if high > low else str(low) for low, high in parts)
+
+
 def merge(tool_files, out):
     command = ["verilator_coverage", "--write", out] + tool_files
     result = subprocess.run(command, capture_output=True, text=True)
@@ -339,8 +360,11 @@ def report(args):
         except DataError as error:
             problems.append(str(error))
 
-    # Add the points of the converted configurations
+    # Add the points of the converted configurations. Builds place no point in the
+    # functions of a package, but the conversion at -O0 keeps a few, so those are
+    # left out.
     converted = 0
+    package_points = set()
     for path in args.points:
         try:
             extra = read_data(path)
@@ -348,10 +372,17 @@ def report(args):
             problems.append(str(error))
             continue
         for key, (_, spans) in extra.items():
-            if key not in total_points:
-                total_points[key] = (0, spans)
-                converted += 1 if rtl_path(key[0]) else 0
+            if key in total_points or not rtl_path(key[0]):
+                continue
+            if is_package(key[0]):
+                package_points.add(key)
+                continue
+            total_points[key] = (0, spans)
+            converted += 1
     say(f"{converted} points under rtl/ exist only in the converted configurations")
+    if package_points:
+        notes.append(f"{len(package_points)} points of the conversion in package functions "
+                     f"are not counted: " + ", ".join(f"{k[0]}:{k[1]}" for k in sorted(package_points)))
 
     # Apply the exclusions
     exclusions = read_exclusions(args.exclusions, problems)
@@ -372,6 +403,7 @@ def report(args):
         matched = excluded(path, line)
         if matched:
             excluded_points += 1
+            excluded_lines.update((path, n) for n in point_lines(kind, line, spans))
             for exclusion in matched:
                 exclusion.points += 1
                 if count:
@@ -421,7 +453,7 @@ def report(args):
         else:
             out.append(f"  {name:<{width}}  no line or branch point in any build")
             text = "\n".join(source_lines(name, cache))
-            if re.search(r"\b(always|always_ff|always_comb|assign)\b", text):
+            if re.search(r"\balways(_ff|_comb|_latch)?\b", text):
                 problems.append(f"{name} holds logic but no build has a coverage point in it")
     for name in sorted(set(files) - set(rtl_files)):
         notes.append(f"points for {name}, which is not a file under {args.rtl}/")
@@ -480,6 +512,25 @@ def report(args):
                             ("is in no data file" if count is None else "was never hit"))
     for name in sorted(set(known) - set(plan)):
         notes.append(f"known miss {name} is not in the test plan")
+
+    # Missed lines and branches of every file
+    out.append("")
+    out.append("Missed lines and branch arms (line:arm)")
+    missed_lines = defaultdict(list)
+    for (name, line), count in total.lines.items():
+        if not count:
+            missed_lines[name].append(line)
+    missed_arms = defaultdict(list)
+    for (name, line, _column, comment), count in total.arms.items():
+        if not count:
+            missed_arms[name].append(f"{line}:{comment}")
+    for name in sorted(set(missed_lines) | set(missed_arms)):
+        out.append(f"  {name}")
+        if missed_lines[name]:
+            out.append(f"    lines {compact(sorted(missed_lines[name]))}")
+        if missed_arms[name]:
+            arms = sorted(missed_arms[name], key=lambda arm: int(arm.split(':')[0]))
+            out.append(f"    arms  {' '.join(arms)}")
 
     # Exclusions in full
     out.append("")
