@@ -53,18 +53,64 @@ converts each top-level configuration that runs only in the simulator
 coverage points with a count of zero. Code that exists only in those
 configurations therefore counts as missed unless a unit testbench reaches
 it. The unit testbenches are built at the parameter ends where this is
-cheaper than a top-level build. The configurations that Verilator does not
-build are listed, with the reason, in ``dv/coverage/unbuilt.txt`` and in the
-report.
+cheaper than a top-level build. The report gives the number of points that
+exist only in the converted configurations, and the configurations that
+Verilator does not build are listed, with the reason, in
+``dv/coverage/unbuilt.txt`` and in the report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Parameter end
+     - Verilator builds that reach it
+   * - 1 and 64 nodes
+     - ``test-scan-net`` builds ``n1_b32`` and ``n64_b32``
+   * - 8- and 16-bit bus
+     - ``test-scan-net`` builds ``n3_b8`` and ``n2_b16``, ``test-scan-host``
+       builds ``b8`` and ``b16``
+   * - Column mux 4 and 16, 0 and 2 spare rows, 1 and 4 spare columns, 8-
+       and 144-bit words, 64 and 16,384 words
+     - The default configuration, which holds a 64 x 8-bit macro with column
+       mux 4, one spare column and no spare row, and a 16,384 x 144-bit macro
+       with column mux 16, four spare columns and two spare rows: the
+       top-level builds of ``CFG_SEL`` 0 and 8, ``test-mem`` (``tb_mem``) and
+       ``test-mbist``
+   * - 3-level soft-repair event tree
+     - ``test-soft-repair`` at 512 macros
+   * - 512 macros (repair bus tree, OTP image RAM in RAM macros)
+     - ``test-loader`` at 512 macros, ground and flight
 
 Exclusions
 ----------
 
 Code that no input can reach is excluded in ``dv/coverage/exclusions.txt``,
-one entry a line: a file under ``rtl/``, a line, a line range or a quoted
-text that marks the lines, and the reason. An exclusion that matches no
-coverage point, or that covers a point some run reached, fails the target.
-Code that no test happens to reach is never excluded.
+one entry a line: a file under ``rtl/``, the code, and the reason. The code
+is given in one of these forms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Form
+     - Excludes
+   * - ``120`` or ``120-124``
+     - The points and lines of the line or line range
+   * - ``"default: state <= IDLE;"``
+     - The points and lines of every line that holds the text
+   * - ``"if (!$isunknown(":else``
+     - Only the named arm (``if``, ``else``, ``elsif``, ``case``,
+       ``cond_then``, ``cond_else``) of the decisions on those lines
+   * - ``function:NAME``
+     - The whole function, from its header to ``endfunction``
+
+The excluded code is of three kinds: functions that only set a localparam or
+a generate bound, which run during elaboration and never in simulation, the
+``default`` of a case whose other items take every value the selector can
+hold, and the arm that skips an assertion on unknown values, which a
+two-state simulator never takes. An exclusion that matches no coverage
+point, or that covers a point some run reached, fails the target. Code that
+no test happens to reach is never excluded.
 
 Cover points
 ------------

@@ -165,6 +165,9 @@ def take_points(args):
 # Exclusions
 
 class Exclusion:
+    """A line range, a quoted marker text, or function:NAME for a whole function. A
+    marker may name one arm of the decisions on its lines, as "text":else."""
+
     def __init__(self, number, pattern, where, reason):
         self.number = number
         self.pattern = pattern
@@ -172,19 +175,39 @@ class Exclusion:
         self.reason = reason
         self.points = 0
         self.lines = 0
+        self.marker = self.function = self.arm = None
+        self.ranges = {}
         if where.startswith('"'):
-            self.marker = where.strip('"')
-            self.low = self.high = None
+            text, _, arm = where[1:].rpartition('"')
+            self.marker = text
+            self.arm = arm.lstrip(":") or None
+        elif where.startswith("function:"):
+            self.function = where.split(":", 1)[1]
         else:
-            self.marker = None
             low, _, high = where.partition("-")
             self.low, self.high = int(low), int(high or low)
 
-    def covers(self, name, line, text):
+    def function_range(self, name, lines):
+        if name not in self.ranges:
+            header = re.compile(r"\bfunction\b.*\b" + re.escape(self.function) + r"\s*\(")
+            start = next((n for n, text in enumerate(lines, 1) if header.search(text)), None)
+            end = None
+            if start is not None:
+                end = next((n for n in range(start, len(lines) + 1)
+                            if re.search(r"\bendfunction\b", lines[n - 1])), None)
+            self.ranges[name] = (start, end) if end else None
+        return self.ranges[name]
+
+    def covers(self, name, line, lines, comment=None):
         if not fnmatch.fnmatch(name, self.pattern):
             return False
+        if self.arm is not None and comment != self.arm:
+            return False
         if self.marker is not None:
-            return self.marker in text
+            return line <= len(lines) and self.marker in lines[line - 1]
+        if self.function is not None:
+            found = self.function_range(name, lines)
+            return found is not None and found[0] <= line <= found[1]
         return self.low <= line <= self.high
 
 
@@ -193,7 +216,7 @@ def read_exclusions(path, problems):
     if not os.path.exists(path):
         problems.append(f"exclusion file {path} missing")
         return exclusions
-    form = re.compile(r'^(\S+)\s+(\d+(?:-\d+)?|"[^"]+")\s+(\S.*)$')
+    form = re.compile(r'^(\S+)\s+(\d+(?:-\d+)?|"[^"]+"(?::\w+)?|function:\w+)\s+(\S.*)$')
     with open(path) as handle:
         for number, text in enumerate(handle, start=1):
             text = text.strip()
@@ -322,6 +345,9 @@ def report(args):
     say(f"checking {len(runs)} data files in {args.data}")
     groups = defaultdict(list)
     for run in runs:
+        if len(run.split(".")) < 4:
+            problems.append(f"run name {run} is not target.build.test.seed")
+            continue
         path = os.path.join(args.data, run + ".dat")
         if not os.path.exists(path):
             problems.append(f"data file missing: {path}")
@@ -389,10 +415,8 @@ def report(args):
     cache = {}
     excluded_lines = set()
 
-    def excluded(name, line):
-        hits = [e for e in exclusions if e.covers(name, line, source_lines(name, cache)[line - 1]
-                                                  if line <= len(source_lines(name, cache)) else "")]
-        return hits
+    def excluded(name, line, comment=None):
+        return [e for e in exclusions if e.covers(name, line, source_lines(name, cache), comment)]
 
     total = Figures()
     excluded_points = 0
@@ -400,10 +424,11 @@ def report(args):
         path = rtl_path(name)
         if path is None or kind == "user":
             continue
-        matched = excluded(path, line)
+        matched = excluded(path, line, comment)
         if matched:
             excluded_points += 1
-            excluded_lines.update((path, n) for n in point_lines(kind, line, spans))
+            if not any(e.arm for e in matched):
+                excluded_lines.update((path, n) for n in point_lines(kind, line, spans))
             for exclusion in matched:
                 exclusion.points += 1
                 if count:
@@ -419,7 +444,7 @@ def report(args):
         total.add(path, line, column, kind, comment, count, kept)
     for exclusion in exclusions:
         exclusion.lines = sum(1 for name, n in excluded_lines
-                              if exclusion.covers(name, n, source_lines(name, cache)[n - 1]))
+                              if exclusion.covers(name, n, source_lines(name, cache)))
         if not exclusion.points and not exclusion.lines:
             problems.append(f"exclusion {args.exclusions}:{exclusion.number} matches no point")
 
@@ -472,7 +497,7 @@ def report(args):
         figures = Figures()
         for (name, line, column, kind, comment), (count, spans) in points.items():
             path = rtl_path(name)
-            if path is not None and not excluded(path, line):
+            if path is not None and not excluded(path, line, comment):
                 kept = [n for n in point_lines(kind, line, spans) if not excluded(path, n)]
                 figures.add(path, line, column, kind, comment, count, kept)
         per = figures.by_file()
