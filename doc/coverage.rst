@@ -35,6 +35,11 @@ The figures count lines and branches of the files under ``rtl/`` only.
        arm of an ``if`` and ``else if`` chain, each ``case`` item including
        ``default``, and both arms of ``?:``. A branch is hit when its arm ran.
 
+Files that hold a package are not counted. Verilator inlines a package
+function into the modules that call it without a point of its own, and keeps
+a separate copy with points only in some builds that never call it, so its
+count says nothing about the tests. The report lists the points left out.
+
 Verilator 5.052 places the arms of decisions among its line points (type
 ``line`` with the comment ``if``, ``else``, ``elsif`` or ``case``) and among
 its branch points (type ``branch``), and the report takes both. Expression
@@ -107,8 +112,9 @@ is given in one of these forms:
 The excluded code is of three kinds: functions that only set a localparam or
 a generate bound, which run during elaboration and never in simulation, the
 ``default`` of a case whose other items take every value the selector can
-hold, and the arm that skips an assertion on unknown values, which a
-two-state simulator never takes. An exclusion that matches no coverage
+hold, the arm that skips an assertion on unknown values, which a two-state
+simulator never takes, and the declaration of a named property, which holds
+no statement. An exclusion that matches no coverage
 point, or that covers a point some run reached, fails the target. Code that
 no test happens to reach is never excluded.
 

@@ -9,7 +9,8 @@ COVERAGE_REPORT := $(COVERAGE_DIR)/report.txt
 # else, case items and ?:), and user coverage carries the cover properties.
 COVERAGE_VERILATOR_FLAGS := --coverage-line --coverage-user
 
-# Run argument that writes the data file of one run, named target.build.test.seed.
+# Run argument that writes the data file of one run, named target.build.test.seed
+# (target.build.seed where the build runs one test program).
 # The name may hold shell variables of the recipe.
 coverage_file = +verilator+coverage+file+$(abspath $(COVERAGE_DATA))/$(1).dat
 

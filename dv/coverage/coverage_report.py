@@ -124,12 +124,18 @@ def point_lines(kind, line, spans):
     return span_lines(spans, line)
 
 
+PACKAGES = {}
+
+
 def is_package(name):
-    try:
-        with open(name, errors="replace") as handle:
-            return re.search(r"^\s*package\s", handle.read(), re.MULTILINE) is not None
-    except OSError:
-        return False
+    if name not in PACKAGES:
+        try:
+            with open(name, errors="replace") as handle:
+                text = handle.read()
+            PACKAGES[name] = re.search(r"^\s*package\s", text, re.MULTILINE) is not None
+        except OSError:
+            PACKAGES[name] = False
+    return PACKAGES[name]
 
 
 def is_arm(kind, comment):
@@ -345,8 +351,8 @@ def report(args):
     say(f"checking {len(runs)} data files in {args.data}")
     groups = defaultdict(list)
     for run in runs:
-        if len(run.split(".")) < 4:
-            problems.append(f"run name {run} is not target.build.test.seed")
+        if len(run.split(".")) < 3:
+            problems.append(f"run name {run} is not target.build.test.seed or target.build.seed")
             continue
         path = os.path.join(args.data, run + ".dat")
         if not os.path.exists(path):
@@ -386,11 +392,8 @@ def report(args):
         except DataError as error:
             problems.append(str(error))
 
-    # Add the points of the converted configurations. Builds place no point in the
-    # functions of a package, but the conversion at -O0 keeps a few, so those are
-    # left out.
+    # Add the points of the converted configurations
     converted = 0
-    package_points = set()
     for path in args.points:
         try:
             extra = read_data(path)
@@ -398,17 +401,11 @@ def report(args):
             problems.append(str(error))
             continue
         for key, (_, spans) in extra.items():
-            if key in total_points or not rtl_path(key[0]):
-                continue
-            if is_package(key[0]):
-                package_points.add(key)
+            if key in total_points or not rtl_path(key[0]) or is_package(key[0]):
                 continue
             total_points[key] = (0, spans)
             converted += 1
     say(f"{converted} points under rtl/ exist only in the converted configurations")
-    if package_points:
-        notes.append(f"{len(package_points)} points of the conversion in package functions "
-                     f"are not counted: " + ", ".join(f"{k[0]}:{k[1]}" for k in sorted(package_points)))
 
     # Apply the exclusions
     exclusions = read_exclusions(args.exclusions, problems)
@@ -418,11 +415,18 @@ def report(args):
     def excluded(name, line, comment=None):
         return [e for e in exclusions if e.covers(name, line, source_lines(name, cache), comment)]
 
+    # Verilator inlines a package function into the modules that call it and counts
+    # it there under no point, but keeps a separate copy with points in some builds
+    # that never call it, so the points of package files are not counted
     total = Figures()
     excluded_points = 0
+    package_points = defaultdict(int)
     for (name, line, column, kind, comment), (count, spans) in sorted(total_points.items()):
         path = rtl_path(name)
         if path is None or kind == "user":
+            continue
+        if is_package(path):
+            package_points[path] += 1
             continue
         matched = excluded(path, line, comment)
         if matched:
@@ -475,6 +479,9 @@ def report(args):
             hit, all_lines, arms_hit, arms_all = files[name]
             out.append(f"  {name:<{width}}  {figure(hit, all_lines):>22}  "
                        f"{figure(arms_hit, arms_all):>22}")
+        elif name in package_points:
+            out.append(f"  {name:<{width}}  package, {package_points[name]} points of its "
+                       f"functions not counted")
         else:
             out.append(f"  {name:<{width}}  no line or branch point in any build")
             text = "\n".join(source_lines(name, cache))
@@ -497,7 +504,7 @@ def report(args):
         figures = Figures()
         for (name, line, column, kind, comment), (count, spans) in points.items():
             path = rtl_path(name)
-            if path is not None and not excluded(path, line, comment):
+            if path is not None and not is_package(path) and not excluded(path, line, comment):
                 kept = [n for n in point_lines(kind, line, spans) if not excluded(path, n)]
                 figures.add(path, line, column, kind, comment, count, kept)
         per = figures.by_file()
