@@ -57,8 +57,10 @@ coverage-points: $(foreach n,$(COVERAGE_ELAB_CFGS),$(COVERAGE_POINTS)/cfg$(n).po
 
 # Merge the data of every run, write the report, and fail below a target, on a
 # missing or unreadable data file, or on a cover point of the test plan never hit
-coverage: | $(LOGS)
-	@mkdir -p $(COVERAGE_DIR)
+$(COVERAGE_DIR):
+	@mkdir -p $@
+
+coverage: | $(LOGS) $(COVERAGE_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) coverage-points
 	$(file > $(COVERAGE_DIR)/runs.txt,$(sort $(COVERAGE_RUNS) $(COVERAGE_TOP_RUNS)))
 	@set -o pipefail; python3 dv/coverage/coverage_report.py report --data $(COVERAGE_DATA) \
