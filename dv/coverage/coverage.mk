@@ -26,7 +26,8 @@ COVERAGE_TOP_RUNS = $(foreach n,$(TOP_VERILATOR_CFGS), \
 # of them, without the testbench and without compiling the C++, so the lines and
 # branches that exist only at their parameter ends are counted, and count as
 # missed unless a Verilator run reaches them. The 512-macro configurations (6 and
-# 11) are among them. Conversion at -O0 places the same points as a full build.
+# 11) are among them. Conversion at -O0 placed the same points as at the default
+# level, in an eighth of the time.
 COVERAGE_ELAB_CFGS ?= $(TOP_SIM_CFGS)
 COVERAGE_ELAB_TIMEOUT ?= 900
 COVERAGE_ELAB_SOURCES = $(TOP_RTL_SOURCES) dv/tb/tb_cfg_pkg.sv dv/coverage/tb_coverage_top.sv
