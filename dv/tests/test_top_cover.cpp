@@ -1,0 +1,298 @@
+// Top-level tests of the coverage holes: resets, the TAP and backpressure
+
+#include <set>
+
+#include "../model/mem/cpn_mem_bench.h"
+#include "../model/mem/cpn_mem_model.h"
+#include "../model/mem/cpn_otp_model.h"
+#include "top_util.h"
+
+namespace cpn {
+
+namespace {
+
+using mem::MemBench;
+using mem::OtpModel;
+using mem::RbOp;
+using mem::RepairState;
+
+// A valid repair word for one macro: one spare column on a random IO, and a spare row
+// where the macro has one
+uint64_t random_word(Harness& h, const RepairGeom& g) {
+  uint64_t word = (1ull << 8) | h.random(g.width);
+  if (g.spare_rows > 0) word |= (1ull << 48) | (h.random(g.depth / g.col_mux) << 36);
+  return word;
+}
+
+// One REG_ACCESS capture through the TAP, already in REG_ACCESS, with an optional request
+RegResult tap_capture(Harness& h, bool request, uint32_t address) {
+  uint64_t shifted = request ? (static_cast<uint64_t>(address & 0xFFF) << 32) | (1ull << 45) : 0;
+  h.tap().shift_dr(TapDriver::to_bits(shifted, TAP_REG_ACCESS_BITS));
+  h.tap().run_idle(4);
+  h.tap_wait();
+  std::vector<bool> samples = h.tap().take_samples();
+  uint64_t value = TapDriver::from_bits(samples, 0, TAP_REG_ACCESS_BITS);
+  RegResult result;
+  result.data = static_cast<uint32_t>(value);
+  result.done = (value >> 32) & 1;
+  result.error = (value >> 33) & 1;
+  result.lost = (value >> 34) & 1;
+  result.zero_bits = value >> 35;
+  return result;
+}
+
+// Captures until a result is reported, at most tries times
+RegResult tap_poll(Harness& h, int tries) {
+  RegResult result;
+  for (int attempt = 0; attempt < tries && !result.done; ++attempt) {
+    h.tap().run_idle(4);
+    result = tap_capture(h, false, 0);
+  }
+  return result;
+}
+
+}  // namespace
+
+// The TAP after each of its resets. An access in the first TCK cycle after trst_n, a
+// result kept through Test-Logic-Reset reached with TMS, and a queued result that
+// trst_n discards.
+CPN_TEST(cover_tap_resets) {
+  if (!h.check(!h.flight(), "the TAP exists in the ground build only")) return;
+  h.set_watchdog(400000);
+
+  h.info("trst_n, then Run-Test/Idle from the first TCK edge after the release");
+  h.trst_pulse(6);
+  h.tap().run_idle(2);
+  h.tap().shift_ir(TAP_IR_REG_ACCESS, TAP_IR_BITS);
+  h.tap_wait();
+  h.tap().take_samples();
+  RegResult first = tap_capture(h, true, REG_ID);
+  h.check(!first.done && !first.lost, "capture after trst_n: done %d lost %d, nothing queued",
+          first.done, first.lost);
+  RegResult id = tap_poll(h, 20);
+  h.check(id.done && !id.error && id.data == h.cfg().idcode && !id.lost,
+          "ID through REG_ACCESS after trst_n: done %d error %d data %08x lost %d", id.done,
+          id.error, id.data, id.lost);
+
+  h.info("a result kept through Test-Logic-Reset reached with TMS");
+  tap_capture(h, true, REG_SEQ);
+  h.tap().run_idle(8);
+  h.tap().reset_to_idle();
+  h.tap().shift_ir(TAP_IR_REG_ACCESS, TAP_IR_BITS);
+  h.tap_wait();
+  h.tap().take_samples();
+  RegResult kept = tap_poll(h, 20);
+  h.check(kept.done && !kept.error && kept.data == 0 && !kept.lost,
+          "SEQ result after Test-Logic-Reset: done %d error %d data %08x lost %d", kept.done,
+          kept.error, kept.data, kept.lost);
+  RegResult empty = tap_capture(h, false, 0);
+  h.check(!empty.done, "no further result after the kept one");
+
+  h.info("trst_n alone with a result queued");
+  tap_capture(h, true, REG_ID);
+  h.tap().run_idle(8);
+  h.tap_wait();
+  h.trst_pulse(4);
+  h.tap().run_idle(1);
+  h.tap().shift_ir(TAP_IR_REG_ACCESS, TAP_IR_BITS);
+  h.tap_wait();
+  h.tap().take_samples();
+  RegResult after = tap_capture(h, false, 0);
+  h.check(!after.done && !after.lost, "capture after trst_n: done %d lost %d, result discarded",
+          after.done, after.lost);
+
+  h.info("the register file answers normally afterwards");
+  h.trst_pulse(4);
+  h.tap().reset_to_idle();
+  uint32_t value = h.reg_read(REG_ID);
+  h.check(value == h.cfg().idcode, "ID %08x", value);
+}
+
+// rst_n in the middle of the boot load and after it. The loader starts again from OTP word
+// 0, repair_ready stays low until the new load ends, and the words are the image's.
+CPN_TEST(cover_boot_reset) {
+  MemBench bench(h);
+  h.set_watchdog(400000);
+  std::vector<uint32_t> requests;
+  OtpModel::instance().on_request = [&](uint32_t addr) { requests.push_back(addr); };
+
+  for (int round = 0; round < 4; ++round) {
+    std::vector<uint64_t> image(bench.macros());
+    for (int m = 0; m < bench.macros(); ++m) image[m] = random_word(h, bench.geom(m));
+
+    h.info("round %d: rst_n part way through the boot load", round);
+    bench.reset_with_image(image);
+    h.cycles(10 + h.random(30 + 30 * round));
+    h.check(!h.repair_ready(), "repair_ready low before the load can have ended");
+    uint64_t release = bench.reset_with_image(image);
+    requests.clear();
+    bool ready = h.wait_until([&] { return h.repair_ready(); }, 40000, "repair_ready");
+    if (!ready) return;
+    h.check(!requests.empty() && requests.front() == 0, "the new load starts from OTP word 0");
+    std::set<uint32_t> read(requests.begin(), requests.end());
+    h.check(read.size() == OtpModel::instance().image().size(),
+            "the new load read all %zu image words before repair_ready (%zu read)",
+            OtpModel::instance().image().size(), read.size());
+    h.info("repair_ready %llu cycles after the release",
+           static_cast<unsigned long long>(h.cycle() - release));
+    for (int m = 0; m < bench.macros(); ++m)
+      bench.state(m).apply(bench.geom(m), RbOp::kLoad, image[m], 0);
+    bench.check_repair_words("after a reset in the boot load");
+    uint32_t status = h.reg_read(REG_STATUS);
+    h.check(((status >> 1) & 3) == 1, "STATUS %08x: boot image clean", status);
+
+    h.info("round %d: rst_n after the image was applied", round);
+    bench.reset_with_image({});
+    h.check(h.wait_until([&] { return h.repair_ready(); }, 40000, "repair_ready"),
+            "zero image loaded");
+    bench.check_repair_words("after a reset with a zero image");
+  }
+  OtpModel::instance().on_request = nullptr;
+}
+
+// Responses held at a stopped egress while packets keep arriving: every queue on the
+// response path fills, nothing is lost, and every response matches the model once the
+// egress runs again
+CPN_TEST(cover_egress_stall_burst) {
+  ScanSession scan(h);
+  h.set_watchdog(3000000);
+  setup_network(scan, 6, true);
+  scan.finish(200000);
+
+  for (int round = 0; round < 3; ++round) {
+    h.info("round %d: egress stopped, short packets with ACKs, errors and status requests",
+           round);
+    h.set_egress_ready_probability(0.0);
+    scan.add_patterns(12, 0.05, 0.0);
+    scan.send_stream(2, TxPacket(), [&](TxPacket& packet) {
+      packet.ack_req = true;
+      if (h.chance(0.1)) packet.flip_body_bits = {0};
+    });
+    for (int i = 0; i < 24; ++i) {
+      TxPacket packet = control(h.chance(0.5) ? 1 : 0, true);
+      if (i % 6 == 0) packet.flip_body_bits = {3};
+      h.sender().queue(packet);
+    }
+    h.cycles(6000 + h.random(4000));
+    h.info("round %d: egress released", round);
+    h.set_egress_ready_probability(round == 1 ? 0.3 : 1.0);
+    h.check(scan.finish(1500000), "every packet applied and every pattern checked");
+    h.set_egress_ready_probability(1.0);
+  }
+  h.check(h.link().outstanding() == 0, "no response outstanding: %s",
+          h.link().outstanding_text().c_str());
+}
+
+// Corner case: TCK stopped in the middle of a REG_ACCESS shift and TRST_N asserted while
+// the test port streams. The partly shifted request is never carried out, and every
+// scan bit still reaches its core.
+CPN_TEST(cover_tck_stop_trst) {
+  if (!h.check(!h.flight(), "the TAP exists in the ground build only")) return;
+  ScanSession scan(h);
+  h.set_watchdog(3000000);
+  setup_network(scan, 10, true);
+  scan.add_patterns(300, 0.01, 0.0);
+  h.set_ingress_valid_probability(0.6);
+  scan.send_stream(0);
+  h.cycles(200);
+
+  h.info("REG_ACCESS write of CTRL stopped in Shift-DR, then trst_n with TCK stopped");
+  h.tap().shift_ir(TAP_IR_REG_ACCESS, TAP_IR_BITS);
+  h.tap_wait();
+  uint64_t request = ctrl_value(true, 3) | (static_cast<uint64_t>(REG_CTRL) << 32) |
+                     (1ull << 44) | (1ull << 45);
+  h.tap().shift_dr(TapDriver::to_bits(request, TAP_REG_ACCESS_BITS));
+  h.cycles(8 * 24);
+  h.set_tck_running(false);
+  h.cycles(120);
+  uint64_t words_before = h.ingress_words_taken();
+  h.trst_pulse(4);
+  h.cycles(120);
+  uint64_t words_during = h.ingress_words_taken() - words_before;
+  h.check(words_during > 0, "the port took %llu words around the TRST_N pulse",
+          static_cast<unsigned long long>(words_during));
+  h.set_tck_running(true);
+  h.tap().clear();
+  h.tap().reset_to_idle();
+  h.tap_wait();
+
+  h.info("the partly shifted write was not carried out");
+  uint32_t ctrl = h.reg_read(REG_CTRL);
+  h.check(ctrl == ctrl_value(false, 16), "CTRL %08x, the reset value expected", ctrl);
+  h.check(scan.finish(2000000), "every pattern of the stream checked");
+  h.set_ingress_valid_probability(1.0);
+}
+
+// A TAP request whose Update-DR finds the clk side in reset is dropped, and the next
+// capture shows lost
+CPN_TEST(cover_tap_request_in_reset) {
+  if (!h.check(!h.flight(), "the TAP exists in the ground build only")) return;
+  h.set_watchdog(400000);
+  h.tap().shift_ir(TAP_IR_REG_ACCESS, TAP_IR_BITS);
+  h.tap_wait();
+  h.tap().take_samples();
+
+  h.info("request shifted in while rst_n is low");
+  h.set_rst_n(false);
+  h.cycles(4);
+  tap_capture(h, true, REG_CTRL);
+  uint64_t write = ctrl_value(true, 5) | (static_cast<uint64_t>(REG_CTRL) << 32) |
+                   (1ull << 44) | (1ull << 45);
+  h.tap().shift_dr(TapDriver::to_bits(write, TAP_REG_ACCESS_BITS));
+  h.tap().run_idle(2);
+  h.tap_wait();
+  h.tap().take_samples();
+  h.set_rst_n(true);
+  h.cycles(40);
+
+  RegResult result = tap_capture(h, false, 0);
+  h.check(result.lost && !result.done, "capture after the release: lost %d done %d",
+          result.lost, result.done);
+  uint32_t ctrl = h.reg_read(REG_CTRL);
+  h.check(ctrl == ctrl_value(false, 16), "CTRL %08x, the write in reset not carried out", ctrl);
+
+  h.info("rst_n alone with a result waiting in the result FIFO");
+  h.tap().shift_dr(TapDriver::to_bits((static_cast<uint64_t>(REG_ID) << 32) | (1ull << 45),
+                                      TAP_REG_ACCESS_BITS));
+  h.tap().run_idle(8);
+  h.tap_wait();
+  h.tap().take_samples();
+  h.reset(4);
+  RegResult after = tap_capture(h, false, 0);
+  h.check(after.lost && !after.done, "capture after rst_n: lost %d done %d", after.lost,
+          after.done);
+  uint32_t id = h.reg_read(REG_ID);
+  h.check(id == h.cfg().idcode, "ID %08x after rst_n", id);
+}
+
+// Corner case: the active set changes between patterns, with chains one bit apart, and
+// every bit checked by the model
+CPN_TEST(cover_active_set_change) {
+  ScanSession scan(h);
+  h.set_watchdog(2000000);
+  const int nodes = h.cfg().num_nodes;
+  const int base = 5 + static_cast<int>(h.random(20));
+  for (int k = 0; k < nodes; ++k) scan.set_all_chains(k, base + (k % 2));
+  const int channels = std::min(h.cfg().channels, 4);
+
+  for (int set = 0; set < 6; ++set) {
+    std::vector<std::pair<int, NodeConfig>> records;
+    int offset = 0;
+    for (int k = 0; k < nodes; ++k) {
+      bool active = ((set + k) % 3) != 0 || k == set % nodes;
+      if (!active) continue;
+      NodeConfig record = ScanSession::node(channels, offset, base + (k % 2),
+                                            1 + static_cast<int>(h.random(16)), true);
+      offset += record.slot_bits();
+      records.push_back({k, record});
+    }
+    h.info("set %d: %zu active hosts, chains of %d and %d bits", set, records.size(), base,
+           base + 1);
+    scan.configure(base + 1, offset, records, true, true);
+    scan.add_patterns(3, 0.05, 0.1);
+    scan.send_stream(0);
+  }
+  h.check(scan.finish(1500000), "every pattern of every set checked");
+}
+
+}  // namespace cpn
