@@ -3,4 +3,5 @@
 
 TOP_TESTS_CFG0 += cover_tap_resets:1 cover_tap_request_in_reset:1 cover_tck_stop_trst:1 \
   cover_boot_reset:1 cover_egress_stall_burst:1 cover_active_set_change:1
-TOP_TESTS_CFG8 += cover_boot_reset:1 cover_egress_stall_burst:1 cover_active_set_change:1
+TOP_TESTS_CFG8 += cover_boot_reset:1 cover_egress_stall_burst:1 cover_active_set_change:1 \
+  cover_clear_meets_event:1 cover_repair_sel_busy:1

@@ -295,4 +295,80 @@ CPN_TEST(cover_active_set_change) {
   h.check(scan.finish(1500000), "every pattern of every set checked");
 }
 
+// A clearing write that meets the event it clears. A CRC drop is sent, and the write
+// that clears ERR_CRC, or IRQ_STATUS.UNCORRECTABLE, is moved one cycle later each time.
+// A clear in the cycle of the error or before it leaves the count at one and the bit set,
+// and a clear after it leaves zero, so the readings must switch from one to zero exactly
+// once as the write moves later.
+CPN_TEST(cover_clear_meets_event) {
+  if (!h.check(h.flight(), "APB places a write at a chosen cycle, flight build only")) return;
+  h.set_watchdog(2000000);
+  h.set_apb_gap_probability(0.0);
+  h.set_flight_rs_t(16);
+  const uint32_t err_crc = REG_ERR_BASE + CAUSE_CRC * 4;
+  const uint32_t irq_bit = 1u << 1;
+
+  for (int target = 0; target < 2; ++target) {
+    const char* name = target == 0 ? "ERR_CRC" : "IRQ_STATUS.UNCORRECTABLE";
+    std::vector<int> readings;
+    for (int delay = 0; delay < 140; ++delay) {
+      h.reg_write(err_crc, 0);
+      h.reg_write(REG_IRQ_STATUS, irq_bit);
+      TxPacket packet = control(0);
+      packet.flip_body_bits = {5};
+      h.send(packet);
+      if (!h.wait_ingress_idle(2000)) return;
+      h.cycles(delay);
+      if (target == 0) h.reg_write(err_crc, 0);
+      else h.reg_write(REG_IRQ_STATUS, irq_bit);
+      std::optional<ErrorInfo> error = h.wait_error(4000);
+      if (!h.check(error.has_value() && error->cause == CAUSE_CRC, "ERROR CRC for delay %d",
+                   delay))
+        return;
+      h.cycles(20);
+      uint32_t value = target == 0 ? h.reg_read(err_crc) : (h.reg_read(REG_IRQ_STATUS) & irq_bit) != 0;
+      if (!h.check(value <= 1, "%s reads %u after one error", name, value)) return;
+      readings.push_back(static_cast<int>(value));
+    }
+    int switches = 0;
+    for (size_t i = 1; i < readings.size(); ++i) {
+      h.check(readings[i] <= readings[i - 1], "%s rose from %d to %d as the clear moved later",
+              name, readings[i - 1], readings[i]);
+      if (readings[i] != readings[i - 1]) ++switches;
+    }
+    h.check(readings.front() == 1 && readings.back() == 0 && switches == 1,
+            "%s: the reading switches from one to zero once (first %d, last %d, %d switches)",
+            name, readings.front(), readings.back(), switches);
+  }
+  h.reg_write(err_crc, 0);
+  h.reg_write(REG_IRQ_STATUS, irq_bit);
+}
+
+// A REPAIR_SEL write while the read it started is under way is refused and changes
+// nothing. Before repair_ready the read waits for the end of the boot load.
+CPN_TEST(cover_repair_sel_busy) {
+  if (!h.check(h.flight(), "APB reaches the registers within the boot load, flight build only"))
+    return;
+  h.set_watchdog(400000);
+  h.set_apb_gap_probability(0.0);
+  const uint32_t repair_sel = 0x20 * 4;
+  const uint32_t repair_flags = 0x21 * 4;
+  h.reset(4);
+  h.check(!h.repair_ready(), "the boot load runs");
+  const uint32_t first = h.cfg().num_macros - 1;
+  RegResult start = h.reg_access(repair_sel, true, first);
+  h.check(!start.error, "REPAIR_SEL write answered with an error");
+  RegResult again = h.reg_access(repair_sel, true, 0);
+  h.check(again.error, "second REPAIR_SEL write while BUSY not answered with an error");
+  uint32_t flags = h.reg_read(repair_flags);
+  h.check((flags & 0x9) == 0x8, "REPAIR_FLAGS %08x: BUSY without DONE before repair_ready", flags);
+  h.wait_until([&] { return h.repair_ready(); }, 20000, "repair_ready");
+  h.cycles(40);
+  flags = h.reg_read(repair_flags);
+  h.check((flags & 0x9) == 0x1 && ((flags >> 4) & 3) == 0, "REPAIR_FLAGS %08x: DONE, status OK",
+          flags);
+  uint32_t selected = h.reg_read(repair_sel);
+  h.check(selected == first, "REPAIR_SEL reads %u, the macro of the read started", selected);
+}
+
 }  // namespace cpn
