@@ -371,4 +371,107 @@ CPN_TEST(cover_repair_sel_busy) {
   h.check(selected == first, "REPAIR_SEL reads %u, the macro of the read started", selected);
 }
 
+// REPAIR and MBIST ACKs held at a stopped egress. Each writer takes its next packet once
+// the ACK of the one before is handed on, so their ACK queues fill. Every ACK arrives
+// once the egress runs, and every word is written in packet order.
+CPN_TEST(cover_ack_queues_full) {
+  MemBench bench(h);
+  h.set_watchdog(2000000);
+  h.check(bench.boot(), "boot load ends");
+
+  h.info("REPAIR packets with ACK requests at a stopped egress");
+  h.set_egress_ready_probability(0.0);
+  std::vector<std::pair<uint32_t, std::pair<int, uint64_t>>> repairs;
+  for (int i = 0; i < 12; ++i) {
+    int macro = static_cast<int>(h.random(bench.macros()));
+    uint64_t word = random_word(h, bench.geom(macro));
+    TxPacket packet;
+    packet.type = PKT_REPAIR;
+    packet.payload = mem::repair_payload({{macro, word}});
+    packet.ack_req = true;
+    repairs.push_back({h.sender().queue(packet), {macro, word}});
+  }
+  h.cycles(3000);
+  h.set_egress_ready_probability(1.0);
+  for (const auto& [seq, entry] : repairs) {
+    std::optional<AckInfo> ack = h.wait_ack(seq, 20000);
+    if (!h.check(ack.has_value(), "ACK of REPAIR seq %u", seq)) return;
+    bench.state(entry.first).apply(bench.geom(entry.first), RbOp::kWrite, entry.second, 0);
+  }
+  bench.check_repair_words("after the REPAIR packets held at the egress");
+
+  h.info("MBIST packets that only load a program, at a stopped egress");
+  h.set_egress_ready_probability(0.0);
+  std::vector<uint32_t> loads;
+  for (int i = 0; i < 10; ++i) {
+    mem::MbistCommand command;
+    command.engine_mask = 0;
+    command.load = true;
+    command.program = mem::MarchProgram::march_c_minus(static_cast<int>(h.random(4)), h.chance(0.5));
+    loads.push_back(bench.send_mbist(command, true));
+  }
+  h.cycles(3000);
+  h.set_egress_ready_probability(1.0);
+  for (uint32_t seq : loads) {
+    std::optional<AckInfo> ack = h.wait_ack(seq, 20000);
+    if (!h.check(ack.has_value(), "ACK of the MBIST load seq %u", seq)) return;
+  }
+  h.check(h.reg_read(0x09 * 4) == 0, "no engine started by a load without engines");
+  h.check(h.sender().flush(100000), "every packet accepted");
+}
+
+// Responses to a full outgoing mailbox are dropped whole and set OVERFLOW. Those already
+// stored are kept, and every dropped response uses its sequence number.
+CPN_TEST(cover_mailbox_overflow) {
+  if (!h.check(h.flight(), "APB fills the mailbox quickly, flight build only")) return;
+  h.set_watchdog(2000000);
+  const int requests = 40;
+  for (int i = 0; i < requests; ++i) {
+    Packet packet;
+    packet.header.type = PKT_CONTROL;
+    packet.header.seq = static_cast<uint32_t>(i);
+    packet.header.length = 1;
+    packet.payload = {1};
+    if (!h.check(mailbox_send(h, mailbox_packet_words(h, packet)), "OFFER of request %d", i))
+      return;
+    int polls = 0;
+    while ((h.reg_read(REG_MBX_IN_STATUS) & (1u << 16)) != 0 && polls < 2000) ++polls;
+    if (!h.check(polls < 2000, "the framer took mailbox packet %d", i)) return;
+  }
+  h.cycles(2000);
+  uint32_t out = h.reg_read(REG_MBX_OUT_STATUS);
+  uint32_t stored = (out >> 16) & 0xFF;
+  h.info("MBX_OUT_STATUS %08x after %d status requests", out, requests);
+  h.check(out >> 31, "OVERFLOW set after %d responses", requests);
+  h.check(stored > 0 && stored < static_cast<uint32_t>(requests), "%u responses stored", stored);
+  h.check((h.reg_read(REG_STATUS) >> 5) & 1, "STATUS.MBX_OVERFLOW set");
+
+  for (uint32_t k = 0; k < stored; ++k) {
+    std::optional<RxPacket> response = mailbox_receive(h);
+    if (!h.check(response.has_value(), "stored response %u", k)) return;
+    h.check(response->header.type == PKT_STATUS && response->crc_good &&
+                response->header.seq == k && response->payload.size() == 4,
+            "response %u: type %d seq %u, %zu words", k, response->header.type,
+            response->header.seq, response->payload.size());
+    if (response->payload.size() == 4)
+      h.check((response->payload[3] >> 16) == k + 1, "STATUS %u shows mailbox expected %u", k,
+              response->payload[3] >> 16);
+  }
+  h.check(((h.reg_read(REG_MBX_OUT_STATUS) >> 16) & 0xFF) == 0, "mailbox drained");
+
+  h.info("the next response carries the number after every dropped one");
+  Packet packet;
+  packet.header.type = PKT_CONTROL;
+  packet.header.seq = requests;
+  packet.header.length = 1;
+  packet.payload = {1};
+  mailbox_send(h, mailbox_packet_words(h, packet));
+  std::optional<RxPacket> next = mailbox_receive(h);
+  h.check(next.has_value() && next->header.seq == static_cast<uint32_t>(requests),
+          "response sequence number %u after %d responses",
+          next.has_value() ? next->header.seq : 0u, requests);
+  h.reg_write(REG_MBX_OUT_STATUS, 1u << 31);
+  h.check((h.reg_read(REG_MBX_OUT_STATUS) >> 31) == 0, "OVERFLOW cleared by writing one");
+}
+
 }  // namespace cpn
