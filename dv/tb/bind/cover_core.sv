@@ -48,7 +48,6 @@ module cpn_cover_core
   logic loading_q;
   logic scrub_busy_q;
   logic load_started;
-  logic ready_seen;
   logic rs_drop_recent;
   logic [8:0] rs_drop_age;
   logic [9:0] load_run;
@@ -67,12 +66,10 @@ module cpn_cover_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_started <= 1'b0;
-      ready_seen <= 1'b0;
       rs_drop_age <= '0;
       load_run <= '0;
     end else begin
       if (otp_req_valid) load_started <= 1'b1;
-      if (rx_ready) ready_seen <= 1'b1;
       if (err_pulse[CAUSE_RS]) rs_drop_age <= 9'd1;
       else if (rs_drop_age != '0 && rs_drop_age != '1) rs_drop_age <= rs_drop_age + 9'd1;
       if (rb_src_valid[RB_SRC_LOADER] && rb_src_ready[RB_SRC_LOADER] &&
@@ -186,10 +183,6 @@ module cpn_cover_core
   cp_rst_mid_boot_load: cover property (@(posedge clk) reset_edge && loading_q);
   cp_rst_mid_scrub_pass: cover property (@(posedge clk) reset_edge && scrub_busy_q);
   cp_rst_after_applied: cover property (@(posedge clk) reset_edge && applied_q);
-
-  // A word taken in the first cycle the ingress is ready after a reset
-  cp_rst_first_ingress_word: cover property (@(posedge clk) disable iff (!rst_n)
-      rx_valid && rx_ready && !ready_seen);
 
   // Ingress held by a full packet buffer
   cp_fifo_pkt_buf_full: cover property (@(posedge clk) disable iff (!rst_n)

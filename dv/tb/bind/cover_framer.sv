@@ -145,7 +145,7 @@ bind cpn_pkt_buf cpn_cover_pkt_buf u_cover_pkt_buf (
     .clk(clk),
     .rst_n(rst_n),
     .desc_full(!desc_in_ready),
-    .out_full(!out_fifo_ready)
+    .out_full(!room && (reading || desc_valid))
 );
 
 module cpn_cover_dispatch (

@@ -110,8 +110,9 @@ bind cpn_scan_net cpn_cover_net #(
     .root_gate_closed(!u_root.gate_open && u_root.op_valid),
     .abort_send(u_root.abort_send),
     .merger_pending_full(!u_merger.pend_in_ready),
-    .merger_desc_full(!u_merger.desc_in_ready),
-    .merger_out_full(!u_merger.u_out.in_ready),
+    .merger_desc_full(u_merger.pattern_state == 2'd3 && u_merger.size_vector != '0 &&
+        u_merger.desc_count > 4'd3),
+    .merger_out_full(!u_merger.can_issue && u_merger.emit_state != 2'd0),
     .log_start(log_valid && log_ready && log.sop),
     .log_beat(log)
 );

@@ -71,7 +71,8 @@ bind cpn_top_ground cpn_cover_ground u_cover_ground (
     .tck(tck),
     .trst_n(trst_n),
     .tap_state(4'(u_tap.state)),
-    .tap_queued(u_tap.req_pop_valid || u_tap.rsp_pop_valid),
+    .tap_queued(u_tap.u_req_fifo.wr_bin != u_tap.u_req_fifo.rd_bin ||
+        u_tap.u_rsp_fifo.wr_bin != u_tap.u_rsp_fifo.rd_bin),
     .tp_in_valid(tp_in_valid),
     .tp_in_ready(tp_in_ready),
     .tp_out_valid(tp_out_valid),

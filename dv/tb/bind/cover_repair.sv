@@ -105,7 +105,7 @@ bind cpn_soft_repair cpn_cover_soft_repair u_cover_soft_repair (
     .rst_n(rst_n),
     .reached(reached),
     .dropping(dropping),
-    .queue_full(!queue_ready),
+    .queue_full(slot_valid[LEVELS][0] && queue_count == QUEUE_COUNT_W'(QUEUE_DEPTH)),
     .sent_full(!sent_ready),
     .take_disabled(table_take && !enable && threshold != '0),
     .take_at_clear(table_take && clear && counting),
@@ -141,7 +141,8 @@ bind cpn_repair_scrub cpn_cover_scrub u_cover_scrub (
     .rst_n(rst_n),
     .pass_end(pass_end),
     .pass_bad(pass_bad),
-    .restore_full(!restore_ready),
+    .restore_full(state == PASS_COMPARE && reads_left &&
+        32'(reads_open) + 32'(restore_count) >= RESTORE_DEPTH),
     .lowered_waiting(interval_lowered && state == PASS_WAIT),
     .lowered_in_pass(interval_lowered && state != PASS_WAIT)
 );
@@ -183,7 +184,8 @@ bind cpn_repair_loader cpn_cover_loader #(
 ) u_cover_loader (
     .clk(clk),
     .rst_n(rst_n),
-    .rsp_full(!rsp_in_ready),
+    .rsp_full(started && request_addr != OTP_ADDR_W'(IMAGE_WORDS) &&
+        32'(outstanding) + 32'(rsp_count) >= RSP_DEPTH),
     .load_full(!u_load_fifo.in_ready),
     .header_word0(otp_rsp_valid && header_left == 2'd2),
     .header_word1(otp_rsp_valid && header_left == 2'd1),
