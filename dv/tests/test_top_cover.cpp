@@ -474,4 +474,343 @@ CPN_TEST(cover_mailbox_overflow) {
   h.check((h.reg_read(REG_MBX_OUT_STATUS) >> 31) == 0, "OVERFLOW cleared by writing one");
 }
 
+// A mailbox packet with a failing header is discarded to its last word, and the next
+// good header of the mailbox brings ERROR HEADER with the count of discarded words
+CPN_TEST(cover_mailbox_bad_header) {
+  if (!h.check(h.flight(), "APB reaches the mailbox quickly, flight build only")) return;
+  h.set_watchdog(400000);
+  const uint32_t err_header = REG_ERR_BASE + CAUSE_HEADER * 4;
+  h.reg_write(err_header, 0);
+
+  Packet request;
+  request.header.type = PKT_CONTROL;
+  request.header.seq = 0;
+  request.header.length = 1;
+  request.payload = {1};
+  std::vector<uint32_t> bad = mailbox_packet_words(h, request);
+  bad[0] ^= 1u << (3 + h.random(8));
+  h.info("mailbox packet of %zu words with a failing header, then a good one", bad.size());
+  mailbox_send(h, bad);
+  h.cycles(400);
+  mailbox_send(h, mailbox_packet_words(h, request));
+
+  std::optional<RxPacket> first = mailbox_receive(h);
+  if (!h.check(first.has_value(), "first mailbox response")) return;
+  h.check(first->header.type == PKT_ERROR && first->payload.size() == 2,
+          "first response: type %d, %zu words, ERROR expected", first->header.type,
+          first->payload.size());
+  if (first->payload.size() == 2) {
+    ErrorInfo error = decode_error(*first);
+    h.check(error.cause == CAUSE_HEADER && error.source == 1 && error.seq == 0 &&
+                error.expected == 0 && error.discarded == bad.size(),
+            "ERROR HEADER: cause %u source %u seq %u expected %u discarded %u (%zu)", error.cause,
+            error.source, error.seq, error.expected, error.discarded, bad.size());
+  }
+  std::optional<RxPacket> second = mailbox_receive(h);
+  if (!h.check(second.has_value(), "second mailbox response")) return;
+  h.check(second->header.type == PKT_STATUS && second->payload.size() == 4 &&
+              (second->payload[3] >> 16) == 1,
+          "STATUS of the good packet, mailbox expected number one");
+  h.check(h.reg_read(err_header) == 1, "ERR_HEADER counts the discarded run once");
+}
+
+// READ answers with DISAGREE when it meets an upset of one copy of the repair word. The
+// upset is moved one cycle later each time, across the cycle in which the READ runs, so
+// exactly one of the reads reports it.
+CPN_TEST(cover_read_disagree) {
+  if (!h.check(h.flight(), "APB places the REPAIR_SEL write at a chosen cycle, flight build only"))
+    return;
+  MemBench bench(h);
+  h.set_watchdog(400000);
+  h.set_apb_gap_probability(0.0);
+  const uint32_t repair_sel = 0x20 * 4;
+  const uint32_t repair_flags = 0x21 * 4;
+  std::vector<uint64_t> image(bench.macros());
+  for (int m = 0; m < bench.macros(); ++m) image[m] = random_word(h, bench.geom(m));
+  bench.reset_with_image(image);
+  if (!h.wait_until([&] { return h.repair_ready(); }, 20000, "repair_ready")) return;
+  for (int m = 0; m < bench.macros(); ++m)
+    bench.state(m).apply(bench.geom(m), RbOp::kLoad, image[m], 0);
+
+  const int macro = static_cast<int>(h.random(bench.macros()));
+  h.watch_voted(VOTED_REPAIR_WORD, macro);
+  int disagreed = 0;
+  for (int delay = 0; delay < 16; ++delay) {
+    ApbTransfer select;
+    select.address = repair_sel;
+    select.write = true;
+    select.data = static_cast<uint32_t>(macro);
+    h.apb_start(select);
+    h.cycles(delay);
+    h.check(h.start_upset(static_cast<int>(h.random(3)), static_cast<int>(h.random(62))),
+            "upset started");
+    h.wait_until([&] { return !h.upset_busy() && !h.apb_busy(); }, 100, "the upset check");
+    h.cycles(20);
+    uint32_t flags = h.reg_read(repair_flags);
+    uint64_t word = h.reg_read(0x22 * 4) | (uint64_t{h.reg_read(0x23 * 4)} << 32);
+    h.check((flags & 1) && word == image[macro],
+            "delay %d: REPAIR_FLAGS %08x, word %016llx, image %016llx", delay, flags,
+            static_cast<unsigned long long>(word), static_cast<unsigned long long>(image[macro]));
+    if ((flags >> 2) & 1) ++disagreed;
+  }
+  h.check(disagreed == 1, "%d of 16 reads report DISAGREE, one expected", disagreed);
+  h.watch_voted(VOTED_NONE, 0);
+  bench.check_repair_words("after the upsets");
+}
+
+// Every repair-bus source but soft repair requests at once: a long REPAIR packet, scrub
+// passes and repair-register reads. Each read returns one of the words its macro held.
+CPN_TEST(cover_repair_bus_contention) {
+  if (!h.check(h.flight(), "the scrub runs in the flight build only")) return;
+  MemBench bench(h);
+  h.set_watchdog(2000000);
+  h.set_apb_gap_probability(0.0);
+  h.check(bench.boot(), "boot load ends");
+  const uint32_t scrub_interval = 0x02 * 4;
+  const uint32_t repair_sel = 0x20 * 4;
+  const uint32_t repair_flags = 0x21 * 4;
+  h.reg_write(scrub_interval, 16);
+
+  std::vector<std::set<uint64_t>> held(bench.macros());
+  for (int m = 0; m < bench.macros(); ++m) held[m].insert(0);
+  int reads = 0;
+  for (int round = 0; round < 6; ++round) {
+    std::vector<std::pair<int, uint64_t>> entries;
+    for (int e = 0; e < 120; ++e) {
+      int macro = static_cast<int>(h.random(bench.macros()));
+      uint64_t word = random_word(h, bench.geom(macro));
+      entries.push_back({macro, word});
+      held[macro].insert(word);
+    }
+    TxPacket packet;
+    packet.type = PKT_REPAIR;
+    packet.payload = mem::repair_payload(entries);
+    packet.ack_req = true;
+    uint32_t seq = h.sender().queue(packet);
+    for (int k = 0; k < 12; ++k) {
+      int macro = static_cast<int>(h.random(bench.macros()));
+      h.reg_write(repair_sel, macro);
+      uint32_t flags = 0;
+      for (int poll = 0; poll < 50 && !(flags & 1); ++poll) flags = h.reg_read(repair_flags);
+      uint64_t word = h.reg_read(0x22 * 4) | (uint64_t{h.reg_read(0x23 * 4)} << 32);
+      h.check((flags & 1) && held[macro].count(word),
+              "round %d: macro %d read %016llx, a word it never held", round, macro,
+              static_cast<unsigned long long>(word));
+      ++reads;
+    }
+    if (!h.check(h.wait_ack(seq, 40000).has_value(), "ACK of the REPAIR packet %u", seq)) return;
+    for (const auto& entry : entries)
+      bench.state(entry.first).apply(bench.geom(entry.first), RbOp::kWrite, entry.second, 0);
+    for (int m = 0; m < bench.macros(); ++m) {
+      held[m].clear();
+      held[m].insert(bench.state(m).word);
+    }
+  }
+  h.reg_write(scrub_interval, 0);
+  h.cycles(400);
+  h.info("%d repair-register reads during REPAIR writes and scrub passes", reads);
+  bench.check_repair_words("after the contention");
+  for (int m = 0; m < bench.macros(); ++m) bench.check_repair_register(m, "after the contention");
+}
+
+// S4: an MBIST packet that loads a program waits until the running engine is idle, so
+// the run keeps its program. The run's program finds a stuck cell only in its last
+// element, and the loaded program has no read.
+CPN_TEST(cover_load_waits_for_run) {
+  MemBench bench(h);
+  h.set_watchdog(3000000);
+  h.check(bench.boot(), "boot load ends");
+  const int macro = 0;
+  const RepairGeom g = bench.geom(macro);
+  bench.array(macro).add_stuck(static_cast<uint32_t>(h.random(g.rows())),
+                               static_cast<uint32_t>(h.random(g.width * g.col_mux)), false);
+  mem::MarchProgram three;
+  for (int op : {2, 3}) {
+    mem::MarchElement element;
+    element.ops = {op};
+    three.elements.push_back(element);
+  }
+  mem::MarchElement check;
+  check.ops = {1};
+  three.elements.push_back(check);
+  mem::MarchProgram writes;
+  mem::MarchElement write;
+  write.ops = {2};
+  writes.elements.push_back(write);
+
+  mem::MbistCommand run;
+  run.load = true;
+  run.macro_mask = 1u << macro;
+  run.program = three;
+  bench.send_mbist(run, true);
+  mem::MbistCommand load;
+  load.engine_mask = 0;
+  load.load = true;
+  load.program = writes;
+  uint32_t load_seq = bench.send_mbist(load, true);
+  mem::MbistCommand again;
+  again.macro_mask = 1u << macro;
+  bench.send_mbist(again, true);
+
+  std::optional<std::vector<uint32_t>> first = bench.wait_result(1000000);
+  if (!h.check(first.has_value(), "result of the first run")) return;
+  h.check(bench.predict(macro, three, true, false).fail, "the model finds the stuck cell");
+  bench.check_parallel_result(*first, 0, false, 1u << macro);
+  h.check(h.wait_ack(load_seq, 100000).has_value(), "ACK of the program load");
+  std::optional<std::vector<uint32_t>> second = bench.wait_result(1000000);
+  if (!h.check(second.has_value(), "result of the run of the loaded program")) return;
+  bench.check_parallel_result(*second, 0, false, 0);
+}
+
+// A serial run with analysis on a macro whose fails overflow the analyzer's fail table.
+// Each of 24 rows fails in one IO of its own, so no row or IO is a must-repair and every
+// report needs a row entry, more than the 18 of the table of two spare rows and four
+// spare columns. The result must be unrepairable with overflow set, as the exhaustive
+// search of the model agrees, and irq_unrepairable rises.
+CPN_TEST(cover_bira_overflow) {
+  MemBench bench(h);
+  h.set_watchdog(3000000);
+  h.check(bench.boot(), "boot load ends");
+  h.reg_write(REG_IRQ_ENABLE, 1);
+  const mem::MarchProgram program = mem::MarchProgram::march_c_minus(0, false);
+  int macro = -1;
+  for (int m = 0; m < bench.macros() && macro < 0; ++m) {
+    const RepairGeom g = bench.geom(m);
+    if (g.width >= 24 && g.rows() >= 24 && g.spare_rows >= 1) macro = m;
+  }
+  if (!h.check(macro >= 0, "a macro of at least 24 rows and IOs with a spare row")) return;
+  const RepairGeom g = bench.geom(macro);
+  bench.array(macro).clear_faults();
+  for (uint32_t k = 0; k < 24; ++k) bench.array(macro).add_stuck(2 * k, k * g.col_mux, true);
+  const mem::MbistOutcome outcome = bench.predict(macro, program, true, true);
+  h.check(outcome.fail && !outcome.repairable, "the model finds the macro unrepairable");
+  h.info("macro %d: a fail in each of 24 rows, each in another IO", macro);
+
+  mem::MbistCommand command;
+  command.serial = true;
+  command.load = true;
+  command.macro_mask = 1u << macro;
+  command.program = program;
+  bench.send_mbist(command, true);
+  std::optional<std::vector<uint32_t>> result = bench.wait_result(2000000);
+  if (!h.check(result.has_value(), "MBIST_RESULT of the serial run")) return;
+  bench.check_serial_result(*result, 0, macro, false, true, outcome);
+  h.check(((*result)[0] >> 20) & 1, "overflow set in the result");
+  h.cycles(20);
+  h.check(h.irq_unrepairable(), "irq_unrepairable after an unrepairable macro");
+}
+
+// A REPAIR WRITE that meets the scrub's READ and RESTORE of its macro. The OTP is given a
+// new image after the boot load, so the pass restores every macro, and the REPAIR packet
+// is sent one cycle later each time. Whatever the order, the macro ends with the word
+// written. The RESTORE of that macro is counted only when the WRITE comes after it, so
+// SCRUB_MISMATCH.COUNT is M - 1 or M, and both must be seen. The OTP's own rhythm moves
+// the pass by a few cycles from one boot to the next, so the count is not monotonic in
+// the delay.
+CPN_TEST(cover_scrub_meets_repair) {
+  if (!h.check(h.flight(), "the scrub runs in the flight build only")) return;
+  MemBench bench(h);
+  h.set_watchdog(4000000);
+  h.set_apb_gap_probability(0.0);
+  const uint32_t scrub_interval = 0x02 * 4;
+  const uint32_t scrub_status = 0x30 * 4;
+  const uint32_t scrub_mismatch = 0x31 * 4;
+  const int macros = bench.macros();
+  const int macro = macros - 1;
+  std::vector<uint64_t> boot(macros);
+  std::vector<uint64_t> next(macros);
+  for (int m = 0; m < macros; ++m) {
+    boot[m] = random_word(h, bench.geom(m));
+    do next[m] = random_word(h, bench.geom(m));
+    while (next[m] == boot[m]);
+  }
+
+  std::vector<int> counts;
+  for (int delay = 0; delay < 200; ++delay) {
+    bench.reset_with_image(boot);
+    if (!h.wait_until([&] { return h.repair_ready(); }, 20000, "repair_ready")) return;
+    OtpModel::instance().set_image(mem::build_otp_image(next));
+    h.reg_write(scrub_interval, 8);
+    h.cycles(delay);
+    uint64_t written;
+    do written = random_word(h, bench.geom(macro));
+    while (written == next[macro] || written == boot[macro]);
+    TxPacket packet;
+    packet.type = PKT_REPAIR;
+    packet.payload = mem::repair_payload({{macro, written}});
+    packet.ack_req = true;
+    uint32_t seq = h.sender().queue(packet);
+    if (!h.check(h.wait_ack(seq, 20000).has_value(), "ACK of the REPAIR at delay %d", delay))
+      return;
+    uint32_t status = 0;
+    for (int poll = 0; poll < 400 && ((status >> 16) == 0 || (status & 1)); ++poll)
+      status = h.reg_read(scrub_status);
+    h.reg_write(scrub_interval, 0);
+    if (!h.check((status >> 16) >= 1 && !(status & 1), "delay %d: a pass ended (%08x)", delay,
+                 status))
+      return;
+    const uint32_t count = h.reg_read(scrub_mismatch) & 0xFFFF;
+    counts.push_back(static_cast<int>(count));
+    bool words_ok = true;
+    for (int m = 0; m < macros; ++m) {
+      const uint64_t expect = m == macro ? written : next[m];
+      words_ok &= h.repair_word(m) == expect;
+    }
+    h.check(words_ok, "delay %d: every macro restored and macro %d keeps the word written", delay,
+            macro);
+    h.check(count + 1 >= static_cast<uint32_t>(macros) && count <= static_cast<uint32_t>(macros),
+            "delay %d: SCRUB_MISMATCH.COUNT %u", delay, count);
+    if (!words_ok) return;
+  }
+  int before = 0;
+  for (int count : counts) before += count == macros - 1;
+  h.check(before > 0 && before < static_cast<int>(counts.size()),
+          "the WRITE landed ahead of the RESTORE %d times and after it %d times", before,
+          static_cast<int>(counts.size()) - before);
+}
+
+// An ECC storm on every macro while scrub passes free the counter table. Every event
+// accepted at a wrapper ends in ECC_EVENTS or ECC_LOST exactly once.
+CPN_TEST(cover_ecc_storm_passes) {
+  if (!h.check(h.flight(), "soft repair exists in the flight build only")) return;
+  MemBench bench(h);
+  h.set_watchdog(2000000);
+  h.check(bench.boot(), "boot load ends");
+  const uint32_t scrub_interval = 0x02 * 4;
+  const uint32_t soft_threshold = 0x03 * 4;
+  const uint32_t ecc_events = 0x34 * 4;
+  const uint32_t ecc_lost = 0x35 * 4;
+  h.reg_write(soft_threshold, 255);
+  h.reg_write(scrub_interval, 30);
+  for (int m = 0; m < bench.macros(); ++m) {
+    auto count = std::make_shared<uint32_t>(0);
+    MemBench* bench_ptr = &bench;
+    bench.set_generator(m, [bench_ptr, m, count](mem::FuncOp* op) {
+      MemBench& b = *bench_ptr;
+      op->we = *count < 8;
+      op->addr = op->we ? *count : static_cast<uint32_t>(b.h.random(8));
+      op->data = op->we ? b.random_data(b.geom(m).width) : mem::RawBits();
+      ++*count;
+      return true;
+    });
+    bench.set_ecc_storm(m, true);
+  }
+  bench.start_traffic(false);
+  h.cycles(5000);
+  bench.stop_traffic();
+  h.reg_write(scrub_interval, 0);
+  h.cycles(8 * 8 + 400);
+  uint64_t accepted = 0;
+  for (int m = 0; m < bench.macros(); ++m) accepted += bench.ecc_events_accepted(m);
+  const uint64_t taken = h.reg_read(ecc_events);
+  const uint64_t lost = h.reg_read(ecc_lost);
+  h.info("%llu events accepted, ECC_EVENTS %llu, ECC_LOST %llu",
+         static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(taken),
+         static_cast<unsigned long long>(lost));
+  h.check(taken + lost == accepted && taken > 0, "ECC_EVENTS + ECC_LOST %llu, %llu accepted",
+          static_cast<unsigned long long>(taken + lost), static_cast<unsigned long long>(accepted));
+  h.check((h.reg_read(0x33 * 4) & 0xFFFFFF) == 0, "no ADD_COLUMN at a threshold of 255");
+  bench.check_repair_words("after the storm");
+}
+
 }  // namespace cpn
