@@ -813,4 +813,84 @@ CPN_TEST(cover_ecc_storm_passes) {
   bench.check_repair_words("after the storm");
 }
 
+// REPAIR packets without an ACK request: the words are written in order and no ACK
+// follows, and a later packet with an ACK request is still answered
+CPN_TEST(cover_repair_no_ack) {
+  MemBench bench(h);
+  h.set_watchdog(400000);
+  h.check(bench.boot(), "boot load ends");
+  for (int round = 0; round < 4; ++round) {
+    std::vector<std::pair<int, uint64_t>> entries;
+    for (int e = 0; e < 3; ++e) {
+      int macro = static_cast<int>(h.random(bench.macros()));
+      entries.push_back({macro, random_word(h, bench.geom(macro))});
+    }
+    TxPacket packet;
+    packet.type = PKT_REPAIR;
+    packet.payload = mem::repair_payload(entries);
+    h.sender().queue(packet);
+    for (const auto& entry : entries)
+      bench.state(entry.first).apply(bench.geom(entry.first), RbOp::kWrite, entry.second, 0);
+    if (!h.check(h.sender().flush(20000), "REPAIR packet %d accepted", round)) return;
+    h.cycles(100);
+    bench.check_repair_words("after a REPAIR without an ACK request");
+  }
+  h.check(bench.repair({{0, random_word(h, bench.geom(0))}}), "REPAIR with an ACK request");
+  bench.check_repair_words("after the last REPAIR");
+}
+
+// MBIST packets whose length does not match their command are refused with REFUSED,
+// change nothing and start no engine
+CPN_TEST(cover_mbist_bad_length) {
+  MemBench bench(h);
+  h.set_watchdog(400000);
+  h.check(bench.boot(), "boot load ends");
+  h.set_applier(PKT_MBIST, [](const Packet& packet) {
+    Application outcome;
+    outcome.ack = packet.header.ack_req;
+    const uint32_t command = packet.payload.empty() ? 0 : packet.payload[0];
+    const bool load = (command >> 19) & 1;
+    const uint32_t expected = load ? 3 + ((command >> 20) & 0xF) : 2;
+    if (packet.payload.size() != expected) {
+      outcome.cause = CAUSE_REFUSED;
+      outcome.ack = false;
+    }
+    return outcome;
+  });
+  const uint32_t refused_before = h.reg_read(REG_ERR_BASE + CAUSE_REFUSED * 4);
+
+  mem::MbistCommand run;
+  run.macro_mask = 1;
+  std::vector<uint32_t> payload = run.payload();
+  payload.push_back(0);
+  TxPacket extra;
+  extra.type = PKT_MBIST;
+  extra.payload = payload;
+  extra.ack_req = true;
+  h.sender().queue(extra);
+
+  mem::MbistCommand load;
+  load.engine_mask = 0;
+  load.load = true;
+  load.program = mem::MarchProgram::march_c_minus(0, false);
+  payload = load.payload();
+  payload.pop_back();
+  TxPacket short_load = extra;
+  short_load.payload = payload;
+  h.sender().queue(short_load);
+
+  TxPacket empty = extra;
+  empty.payload.clear();
+  h.sender().queue(empty);
+  if (!h.check(h.sender().flush(40000), "every MBIST packet accepted")) return;
+  h.cycles(200);
+  const uint32_t refused_after = h.reg_read(REG_ERR_BASE + CAUSE_REFUSED * 4);
+  h.check(refused_after == refused_before + 3,
+          "ERR_REFUSED went from %u to %u, the three refused MBIST packets not counted",
+          refused_before, refused_after);
+  h.check(h.reg_read(0x09 * 4) == 0, "no engine started by a refused packet");
+  uint32_t seq = bench.send_mbist(load, true);
+  h.check(h.wait_ack(seq, 20000).has_value(), "a well-formed load is answered afterwards");
+}
+
 }  // namespace cpn
