@@ -1,0 +1,756 @@
+Test plan
+=========
+
+Capelin-PSN is verified from its specification at the ports of both tops. The
+C++ harness drives every port, and a transaction-level model written from the
+specification predicts every response, scan shift, capture window, repair word
+and register value. zlib's crc32 and the RS vectors of reedsolo and galois give
+the expected values that the model does not compute itself. The RS codec, the
+analyzer, the scan host, the scan network, the asynchronous FIFO and a few
+other units also have unit testbenches, listed in ``dv/unit``. Everything else
+is tested at the top.
+
+The top-level tests run in Verilator for the default ground and flight
+configurations (``CFG_SEL`` 0 and 8) and in the simulator for the others. This
+plan lists what the tests must reach, as cover points, and the test that
+reaches each one.
+
+Coverage
+--------
+
+Coverage is taken from the Verilator runs only, because the simulator counts
+no line or branch coverage. Every Verilator test build is compiled with line
+and user coverage, and every run writes its own data file into
+``build/coverage/data``. ``make coverage`` merges these files and writes
+``build/coverage/report.txt``. Run it after ``make test``:
+
+.. code-block:: sh
+
+   make JOBS=4 test
+   make coverage
+
+The report gives the line and branch figures of every file under ``rtl/``, in
+total and per file, and the hit count of every cover point listed below. The
+target fails when lines or branches fall below 90%, when a data file it expects
+is missing or unreadable, or when a cover point of this plan has no hit. A
+point that no test reaches yet is named in ``dv/coverage/known_unhit.txt`` with
+its reason, and the report shows it as a known miss instead of failing. Each
+known miss is also listed in the known-issues list. How lines and branches are
+counted, and which configurations are measured, is described in the Coverage
+document.
+
+To see the points of a single test, run its test target and read its data
+file with ``verilator_coverage --annotate``, or look the point up by name in
+the file (user points carry the label of their ``cover property``).
+
+Cover points
+------------
+
+Each cover point is a labelled ``cover property`` in a bind file of
+``dv/tb/bind``. The bind files are compiled into every top-level testbench
+build, in Verilator and in the simulator, and they read the design's own
+signals, so they are white-box. The tests that hit them are not: every test
+is written from the specification and checks its outcome against the model.
+
+A point is counted once for every cycle in which its property holds. Points
+bound to a module with several instances (the memory wrappers, the host logs)
+are counted over all instances. Use only the sequence operators that Verilator
+checks (``##``, ``[*N]`` and implication), not ``or``, ``within`` or
+``[->N]``, and keep the ``cp_`` label unique, because the report finds each
+point by its label.
+
+In the tables, a test is named with the configuration it runs in (``cfg0`` is
+the ground build, ``cfg8`` the flight build). Where several tests hit a point,
+the one that aims at it is named.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five corner cases that the requirements name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_corner_codeword_two_packets``
+     - The first codeword of a packet enters the decoder while codewords of the packet before are still in it
+     - ``rs_uncorrectable_r1`` (cfg0)
+   * - ``cp_corner_active_set_change``
+     - The set of active nodes changes between patterns, with two active chains one bit apart
+     - ``cover_active_set_change`` (cfg0)
+   * - ``cp_corner_cluster_crosses_mux_group``
+     - An MBIST fail report names two adjacent IOs, a cluster across the boundary of two column-mux groups
+     - ``mem_mbist_fault_maps`` (cfg0)
+   * - ``cp_corner_upset_while_streaming``
+     - A copy of a voted node configuration is upset while a pattern is partly sent
+     - ``scan_config_upset`` (cfg0)
+   * - ``cp_corner_tck_stop_trst_traffic``
+     - TCK stopped in Shift-DR, then TRST_N asserted while the test port carries packets
+     - ``cover_tck_stop_trst`` (cfg0)
+
+Error causes and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every cause of the ERROR table of the specification, each interrupt event, and the register accesses answered with an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_err_header``
+     - A packet dropped or refused with cause HEADER, a header check failed and a later header passed
+     - ``pkt_bad_header`` (cfg0)
+   * - ``cp_err_length``
+     - A packet dropped or refused with cause LENGTH
+     - ``pkt_lengths`` (cfg0)
+   * - ``cp_err_type``
+     - A packet dropped or refused with cause TYPE
+     - ``pkt_lengths`` (cfg0)
+   * - ``cp_err_seq``
+     - A packet dropped or refused with cause SEQ
+     - ``pkt_seq_resend`` (cfg0)
+   * - ``cp_err_crc``
+     - A packet dropped or refused with cause CRC
+     - ``pkt_crc_fail`` (cfg0)
+   * - ``cp_err_rs``
+     - A packet dropped or refused with cause RS
+     - ``rs_uncorrectable_r1`` (cfg0)
+   * - ``cp_err_rs_off``
+     - A packet dropped or refused with cause RS_OFF (flight)
+     - ``flight_rs_off`` (cfg8)
+   * - ``cp_err_framing``
+     - A packet dropped or refused with cause FRAMING
+     - ``flight_tlast_early`` (cfg8)
+   * - ``cp_err_refused``
+     - A packet dropped or refused with cause REFUSED
+     - ``scan_refusals`` (cfg0)
+   * - ``cp_err_aborted``
+     - A packet dropped or refused with cause ABORTED
+     - ``pkt_port_abort`` (cfg0)
+   * - ``cp_mailbox_header_discard``
+     - A mailbox packet discarded to its last word after a failed header check
+     - ``cover_mailbox_bad_header`` (cfg8)
+   * - ``cp_irq_uncorrectable_packet``
+     - Uncorrectable interrupt event from a packet (RS or CRC)
+     - ``pkt_crc_fail`` (cfg0)
+   * - ``cp_irq_uncorrectable_image``
+     - Uncorrectable interrupt event from a bad OTP image
+     - ``mem_boot_bad_image`` (cfg0)
+   * - ``cp_irq_unrepairable_bira``
+     - Unrepairable interrupt event from an analyzer result
+     - ``mem_mbist_fault_maps`` (cfg0)
+   * - ``cp_irq_unrepairable_soft``
+     - Unrepairable interrupt event from a soft repair with no spare
+     - ``repair_soft_bad_spare`` (cfg8)
+   * - ``cp_irq_scrub_mismatch``
+     - Scrub-mismatch interrupt event from an applied RESTORE
+     - ``repair_scrub_restore`` (cfg8)
+   * - ``cp_bira_overflow``
+     - Analyzer result unrepairable because its fail table overflowed
+     - ``cover_bira_overflow`` (cfg0)
+   * - ``cp_bira_search_unrepairable``
+     - Analyzer result unrepairable after an exhausted search
+     - ``mem_mbist_fault_maps`` (cfg0)
+   * - ``cp_regs_ctrl_bad_t``
+     - A CTRL write with RESP_T out of range, answered with an error
+     - ``regs_basic`` (cfg0)
+   * - ``cp_regs_repair_sel_busy``
+     - A REPAIR_SEL write while a read is under way, answered with an error
+     - ``cover_repair_sel_busy`` (cfg8)
+   * - ``cp_regs_counter_clear_meets_error``
+     - An error counter cleared in the cycle of an error of its cause
+     - ``cover_clear_meets_event`` (cfg8)
+   * - ``cp_regs_irq_clear_meets_event``
+     - An IRQ_STATUS bit cleared in the cycle of its event
+     - ``cover_clear_meets_event`` (cfg8)
+
+Responses
+~~~~~~~~~
+
+Every response type, and the responses to the mailbox.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_resp_ack``
+     - A response of type ACK enters the response framer
+     - ``smoke`` (cfg0)
+   * - ``cp_resp_error``
+     - A response of type ERROR enters the response framer
+     - ``pkt_fault_mix`` (cfg0)
+   * - ``cp_resp_status``
+     - A response of type STATUS enters the response framer
+     - ``smoke`` (cfg0)
+   * - ``cp_resp_fail_log``
+     - A response of type FAIL_LOG enters the response framer
+     - ``cover_active_set_change`` (cfg0)
+   * - ``cp_resp_mbist_result``
+     - A response of type MBIST_RESULT enters the response framer
+     - ``mem_mbist_march_c`` (cfg0)
+   * - ``cp_resp_to_mailbox``
+     - A response of any type routed to the mailbox
+     - ``mbx_limits`` (cfg0)
+   * - ``cp_resp_error_to_mailbox``
+     - An ERROR response routed to the mailbox
+     - ``scan_mailbox_r4`` (cfg0)
+   * - ``cp_mailbox_out_overflow``
+     - A response to a full outgoing mailbox is dropped
+     - ``cover_mailbox_overflow`` (cfg8)
+
+Repair bus
+~~~~~~~~~~
+
+Every repair-bus operation with each of its answers. ``RB_NO_MACRO`` is not listed, because no source at the top issues a macro index at or above ``num_macros`` (the REPAIR writer skips such entries and the registers answer them without a READ).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_rb_load_ok``
+     - LOAD answered RB_OK
+     - ``mem_boot_load_time`` (cfg0)
+   * - ``cp_rb_restore_ok``
+     - RESTORE answered RB_OK with modified clear, so applied
+     - ``repair_scrub_restore`` (cfg8)
+   * - ``cp_rb_restore_modified``
+     - RESTORE answered RB_OK with modified set, so not applied
+     - ``cover_scrub_meets_repair`` (cfg8)
+   * - ``cp_rb_restore_already``
+     - RESTORE answered RB_ALREADY
+     - ``repair_scrub_restore_under_mbist`` (cfg8)
+   * - ``cp_rb_write_packet_ok``
+     - WRITE of a REPAIR packet answered RB_OK
+     - ``mem_func_repair`` (cfg0)
+   * - ``cp_rb_write_bira_ok``
+     - WRITE of an analyzer result answered RB_OK
+     - ``mem_mbist_apply_repaired`` (cfg0)
+   * - ``cp_rb_add_column_ok``
+     - ADD_COLUMN answered RB_OK
+     - ``repair_soft_stuck_column`` (cfg8)
+   * - ``cp_rb_add_column_no_spare``
+     - ADD_COLUMN answered RB_NO_SPARE
+     - ``repair_soft_bad_spare`` (cfg8)
+   * - ``cp_rb_add_column_already``
+     - ADD_COLUMN answered RB_ALREADY
+     - ``repair_soft_add_in_pass`` (cfg8)
+   * - ``cp_mem_add_column_io_out_of_range``
+     - ADD_COLUMN for an IO at or above W (a column of a spare in use), answered RB_NO_SPARE
+     - ``repair_soft_add_in_pass`` (cfg8)
+   * - ``cp_rb_commit_ok``
+     - COMMIT answered RB_OK
+     - ``repair_scrub_restore`` (cfg8)
+   * - ``cp_rb_commit_ages``
+     - COMMIT that ages a pending spare column
+     - ``repair_flags_pending_aged`` (cfg8)
+   * - ``cp_rb_read_loader_ok``
+     - READ of the scrub answered RB_OK
+     - ``repair_scrub_restore`` (cfg8)
+   * - ``cp_rb_read_regs_ok``
+     - READ of the registers answered RB_OK
+     - ``flight_repair_read_bound`` (cfg8)
+   * - ``cp_rb_read_disagree``
+     - READ answered with the copies of a voted register disagreeing
+     - ``cover_read_disagree`` (cfg8)
+   * - ``cp_rb_three_sources``
+     - Three or more repair-bus sources request in one cycle
+     - Not reached (known miss). cover_repair_bus_contention runs REPAIR writes, scrub passes and repair-register reads together, but the scrub requests the bus only for a few cycles of each pass at four macros, and no run has met two other sources in one of them.
+   * - ``cp_mem_repair_word_upset``
+     - A copy of a repair word upset
+     - ``mem_repair_upset`` (cfg0)
+   * - ``cp_mem_bist_repaired_mode``
+     - MBIST operation through the repair steering (repaired mode)
+     - ``mem_mbist_apply_repaired`` (cfg0)
+
+Ports and queues under backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port under backpressure and each queue of the design full. A queue counts as full when its producer sees its ready low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_port_ingress_backpressure``
+     - Ground port: tp_in_valid high with tp_in_ready low after the port was first ready
+     - ``pkt_buffer_full`` (cfg0)
+   * - ``cp_port_egress_backpressure``
+     - Ground port: tp_out_valid high with tp_out_ready low
+     - ``pkt_buffer_full`` (cfg0)
+   * - ``cp_fifo_port_rx_stage_full``
+     - Ground port: ingress stage full
+     - ``pkt_buffer_full`` (cfg0)
+   * - ``cp_fifo_port_tx_stage_full``
+     - Ground port: egress stage full
+     - ``pkt_buffer_full`` (cfg0)
+   * - ``cp_axis_ingress_backpressure``
+     - Flight port: s_axis_tvalid high with s_axis_tready low after the port was first ready
+     - ``pkt_buffer_full`` (cfg8)
+   * - ``cp_axis_egress_backpressure``
+     - Flight port: m_axis_tvalid high with m_axis_tready low
+     - ``flight_egress_stall`` (cfg8)
+   * - ``cp_fifo_axis_stage_full``
+     - Flight port: AXI4-Stream slave stage full
+     - ``pkt_buffer_full`` (cfg8)
+   * - ``cp_fifo_pkt_buf_full``
+     - Packet buffer too full for the next codeword or word, ingress held
+     - ``pkt_buffer_full`` (cfg0)
+   * - ``cp_fifo_pkt_buf_desc_full``
+     - Packet buffer descriptor queue full
+     - ``cover_egress_stall_burst`` (cfg0)
+   * - ``cp_fifo_pkt_buf_out_full``
+     - Packet buffer output queue full
+     - ``cover_ack_queues_full`` (cfg0)
+   * - ``cp_fifo_verdict_info_full``
+     - Verdict stage: header queue full
+     - ``cover_ack_queues_full`` (cfg8)
+   * - ``cp_fifo_verdict_tail_full``
+     - Verdict stage: tail cause queue full
+     - ``pkt_fault_mix`` (cfg8)
+   * - ``cp_fifo_verdict_body_full``
+     - Verdict stage: body queue full
+     - Not reached (known miss). The verdict stage takes one body word per cycle, as fast as the decoder or the bypass delivers them, and falls behind only by its two header cycles per packet.
+   * - ``cp_fifo_verdict_event_full``
+     - Verdict stage: ERROR event queue full
+     - Not reached (known miss). The verdict stage admits a packet only while the ERROR event queue has room for the events of every packet in flight and three spare entries, so the queue never fills.
+   * - ``cp_fifo_ctl_framer_full``
+     - Response builder: queue of framer events full
+     - ``cover_egress_stall_burst`` (cfg0)
+   * - ``cp_fifo_ctl_dispatch_full``
+     - Response builder: queue of dispatcher requests full
+     - ``cover_egress_stall_burst`` (cfg0)
+   * - ``cp_fifo_ctl_writer_full``
+     - Response builder: queue of REPAIR ACKs full
+     - ``cover_ack_queues_full`` (cfg0)
+   * - ``cp_fifo_ctl_mbist_full``
+     - Response builder: queue of MBIST ACKs full
+     - ``cover_ack_queues_full`` (cfg0)
+   * - ``cp_fifo_root_queue_full``
+     - Network root: queue of four words full
+     - ``pkt_buffer_full`` (cfg0)
+   * - ``cp_root_waits_for_logs``
+     - Network root holds a pattern until the logs of the pattern two before are read
+     - ``flight_egress_stall`` (cfg8)
+   * - ``cp_fifo_merger_pending_full``
+     - Response merger: queue of pending patterns full
+     - Not reached (known miss). The root starts a pattern only once the logs of the pattern two before are read, so at most two patterns wait for the merger and its four-entry queue never fills.
+   * - ``cp_fifo_merger_desc_full``
+     - Response merger: descriptor queue full
+     - Not reached (known miss). The merger holds one descriptor per packet of a pattern's log, and at the four hosts of configurations 0 and 8 every log fits one packet, so at most two descriptors wait. Configurations 3 and 10 (64 hosts) reach it in the simulator, which records no coverage.
+   * - ``cp_fifo_merger_out_full``
+     - Response merger: output queue full
+     - ``cover_egress_stall_burst`` (cfg0)
+   * - ``cp_host_log_full``
+     - A failing shift past the log depth is counted, not logged
+     - ``pkt_buffer_full`` (cfg0)
+   * - ``cp_mailbox_256_words_offered``
+     - Incoming mailbox offered with 256 words
+     - ``mbx_limits`` (cfg0)
+   * - ``cp_fifo_mailbox_stage_full``
+     - Incoming mailbox: output stage full
+     - ``scan_mailbox_r4`` (cfg8)
+   * - ``cp_tap_request_refused``
+     - TAP request at Update-DR finds the request FIFO full or in reset
+     - ``cover_tap_request_in_reset`` (cfg0)
+   * - ``cp_tap_lost_captured``
+     - REG_ACCESS capture reports lost
+     - ``cover_boot_reset`` (cfg0)
+   * - ``cp_tap_result_fifo_full``
+     - TAP result FIFO full on the clk side
+     - Not reached (known miss). Each REG_ACCESS scan captures a result at Capture-DR before it issues a request at Update-DR, and the result returns within one scan at the specification's TCK, so the result FIFO never holds more than one result.
+   * - ``cp_fifo_loader_otp_full``
+     - Loader: queue of OTP words full
+     - Not reached (known miss). The decoder takes one word per cycle and slows only between short codewords, and an image has at most one short codeword, so the OTP words never fill the loader's eight-word budget.
+   * - ``cp_fifo_loader_load_full``
+     - Loader: queue of LOADs full
+     - Not reached (known miss). Before repair_ready only the loader is granted, one LOAD per cycle, as fast as the image RAM gives the words, so the LOAD queue never fills.
+   * - ``cp_fifo_scrub_restore_full``
+     - Scrub: queue of RESTOREs full
+     - Not reached (known miss). A pass must hold 16 READs or RESTOREs outstanding, which needs more than the four macros of configurations 0 and 8. Configuration 11 (512 macros) reaches it in the simulator, which records no coverage.
+   * - ``cp_fifo_soft_queue_full``
+     - Soft repair: ADD_COLUMN queue full
+     - Not reached (known miss). The queue fills only when four columns reach the threshold while the repair bus serves the other sources ahead of soft repair.
+   * - ``cp_fifo_soft_sent_full``
+     - Soft repair: queue of ADD_COLUMNs awaiting their answer full
+     - Not reached (known miss). An ADD_COLUMN is answered 3 + 2K cycles after its grant, at most seven cycles, so fewer than eight are ever waiting for their answers.
+
+Resets
+~~~~~~
+
+Each reset alone in mid-traffic, and an access in the first cycle after it. A reset point is taken at the first rising edge of ``clk`` that sees the reset low, from the state at the edge before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_rst_mid_ingress_packet``
+     - rst_n asserted while the framer is inside a packet
+     - ``pkt_reset_mid_traffic`` (cfg0)
+   * - ``cp_rst_mid_egress_packet``
+     - rst_n asserted while a response is on offer at the egress
+     - ``flight_reset_streams`` (cfg8)
+   * - ``cp_rst_mid_pattern``
+     - rst_n asserted while a pattern is partly sent
+     - ``pkt_reset_mid_traffic`` (cfg0)
+   * - ``cp_rst_mid_boot_load``
+     - rst_n asserted during the boot load
+     - ``cover_boot_reset`` (cfg0)
+   * - ``cp_rst_mid_scrub_pass``
+     - rst_n asserted during a scrub pass
+     - ``repair_scrub_reset`` (cfg8)
+   * - ``cp_rst_after_applied``
+     - rst_n asserted after a clean image was applied
+     - ``repair_scrub_reset`` (cfg8)
+   * - ``cp_rst_first_port_word_ground``
+     - Ground port: a word taken in the first cycle tp_in_ready is high after rst_n
+     - ``pkt_reset_mid_traffic`` (cfg0)
+   * - ``cp_rst_alone_tap_busy``
+     - rst_n alone while the TAP is in Shift-DR or has a request or result queued
+     - ``cover_tap_request_in_reset`` (cfg0)
+   * - ``cp_trst_alone_request_queued``
+     - trst_n alone while a request or result is queued
+     - ``cover_tap_resets`` (cfg0)
+   * - ``cp_trst_first_tck_access``
+     - The TAP leaves Test-Logic-Reset at the first TCK edge after trst_n is released
+     - ``cover_ack_queues_full`` (cfg0)
+   * - ``cp_tap_tlr_by_tms_keeps_queue``
+     - Test-Logic-Reset reached through TMS with a result queued
+     - ``cover_tap_resets`` (cfg0)
+   * - ``cp_rst_axis_mid_ingress_packet``
+     - Flight: rst_n asserted in the middle of an AXI4-Stream ingress packet
+     - ``flight_reset_streams`` (cfg8)
+   * - ``cp_rst_axis_mid_egress_word``
+     - Flight: rst_n asserted with m_axis_tvalid high
+     - ``flight_reset_streams`` (cfg8)
+   * - ``cp_rst_apb_access_through_reset``
+     - Flight: an APB access held through rst_n ends after the release
+     - ``flight_reset_apb`` (cfg8)
+   * - ``cp_rst_apb_setup_first_cycle``
+     - Flight: an APB setup phase in the first cycle after the release
+     - ``flight_reset_streams`` (cfg8)
+   * - ``cp_rst_first_axis_word``
+     - Flight: a word taken in the first cycle s_axis_tready is high after rst_n
+     - ``flight_reset_streams`` (cfg8)
+
+Reed-Solomon and the packet path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RS at both ends of t with full and shortened codewords, and the arbitration of the framer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_rs_t1_full``
+     - A full-length codeword at t = 1
+     - ``rs_full_length`` (cfg0)
+   * - ``cp_rs_t1_short``
+     - A shortened codeword at t = 1
+     - ``rs_boundaries`` (cfg0)
+   * - ``cp_rs_t16_full``
+     - A full-length codeword at t = 16
+     - ``measure_stream_rs16`` (cfg0)
+   * - ``cp_rs_t16_short``
+     - A shortened codeword at t = 16
+     - ``rs_boundaries`` (cfg0)
+   * - ``cp_rs_t1_corrected_1``
+     - A codeword at t = 1 with one symbol corrected
+     - ``rs_correctable`` (cfg0)
+   * - ``cp_rs_t16_corrected_16``
+     - A codeword at t = 16 with 16 symbols corrected
+     - ``rs_correctable`` (cfg0)
+   * - ``cp_rs_t1_uncorrectable``
+     - An uncorrectable codeword at t = 1
+     - ``pkt_fault_mix`` (cfg0)
+   * - ``cp_rs_t16_uncorrectable``
+     - An uncorrectable codeword at t = 16
+     - ``rs_uncorrectable_r1`` (cfg0)
+   * - ``cp_port_and_mailbox_contend``
+     - Port and mailbox offer a packet in the same cycle
+     - ``scan_mailbox_r4`` (cfg8)
+   * - ``cp_abort_marker_sent``
+     - The root sends a pattern abort marker
+     - ``mbx_limits`` (cfg0)
+
+Soft repair and scrub
+~~~~~~~~~~~~~~~~~~~~~
+
+Soft repair reaching its threshold and finding no spare is in the repair-bus table (``cp_rb_add_column_no_spare``), and scrub RESTORE and COMMIT are there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_soft_threshold_reached``
+     - A column reaches SOFT_THRESHOLD and its ADD_COLUMN is queued
+     - ``repair_soft_stuck_column`` (cfg8)
+   * - ``cp_soft_table_full_drop``
+     - An event meets a full counter table and is dropped
+     - ``repair_ecc_storm`` (cfg8)
+   * - ``cp_soft_threshold_zero``
+     - Events taken with SOFT_THRESHOLD zero
+     - ``repair_soft_threshold_zero`` (cfg8)
+   * - ``cp_scrub_pass_clean``
+     - A scrub pass ends with a clean image
+     - ``repair_scrub_restore`` (cfg8)
+   * - ``cp_scrub_pass_bad``
+     - A scrub pass ends with a bad image
+     - ``repair_scrub_bad_image`` (cfg8)
+   * - ``cp_scrub_interval_write_in_pass``
+     - SCRUB_INTERVAL lowered while a pass runs
+     - ``repair_scrub_pass_time`` (cfg8)
+   * - ``cp_mem_ecc_lost_held``
+     - An ECC event lost behind an event the wrapper still holds
+     - ``repair_ecc_storm`` (cfg8)
+
+Review cases
+~~~~~~~~~~~~
+
+Every case of the design review that a simulation can reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_review_r1_drop_then_seq``
+     - R1: a packet dropped for SEQ within 400 cycles of an RS drop
+     - ``flight_fault_mix`` (cfg8)
+   * - ``cp_review_r2_rs_off_waits``
+     - R2: an RS-off body waits for the decoder to drain
+     - ``rs_switch_r2`` (cfg0)
+   * - ``cp_review_r3_mbist_waits_busy``
+     - R3: an MBIST packet waits at the dispatcher for a busy engine
+     - ``mem_mbist_wait_busy`` (cfg0)
+   * - ``cp_review_r3_refused_config_partial``
+     - R3: a CONFIG refused while a pattern is partly sent
+     - ``scan_refusals`` (cfg0)
+   * - ``cp_review_r3_refused_stream_inactive``
+     - R3: a STREAM refused with no active host
+     - ``scan_refusals`` (cfg0)
+   * - ``cp_review_r4_refused_owner``
+     - R4: STREAM or CONFIG from the source that does not own the network refused
+     - ``scan_mailbox_r4`` (cfg0)
+   * - ``cp_review_r5_deactivate_after_capture``
+     - R5: a host with a 16-cycle window deactivated by a CONFIG right after a capture
+     - ``scan_config_r5`` (cfg0)
+   * - ``cp_review_r6_control_waits_drain``
+     - R6: CONTROL waits for the network to drain
+     - ``pkt_fault_mix`` (cfg0)
+   * - ``cp_review_r7_repair_waits_boot``
+     - R7: a REPAIR packet waits for the end of the boot load
+     - ``mem_repair_early`` (cfg0)
+   * - ``cp_review_r7_mbist_waits_boot``
+     - R7: an MBIST packet waits for the end of the boot load
+     - ``mem_mbist_early_apply`` (cfg0)
+   * - ``cp_review_r7_early_source_held``
+     - R7: a repair-bus source other than the loader requests before repair_ready
+     - ``cover_repair_sel_busy`` (cfg8)
+   * - ``cp_review_r8_add_column_under_traffic``
+     - R8: ADD_COLUMN applied with functional traffic in the last 16 cycles
+     - ``repair_soft_stuck_column`` (cfg8)
+   * - ``cp_review_r9_no_spare_with_bad_spare``
+     - R9: ADD_COLUMN answered RB_NO_SPARE on a word that holds a bad spare
+     - ``repair_soft_bad_spare`` (cfg8)
+   * - ``cp_review_r10_bira_marks_bad_spare``
+     - R10: an analyzer WRITE whose word marks a spare bad
+     - ``mem_mbist_fault_maps`` (cfg0)
+   * - ``cp_review_r11_log_split_port``
+     - R11: a pattern log split over FAIL_LOG packets to the port
+     - Not reached (known miss). A pattern's log fits one packet at the four hosts of configurations 0 and 8. Splitting needs the 64 hosts of configurations 3 and 10, where scan_64_overflow runs in the simulator, which records no coverage.
+   * - ``cp_review_r12_log_split_mailbox``
+     - R12: a pattern log split over FAIL_LOG packets to the mailbox
+     - Not reached (known miss). A pattern's log fits one mailbox packet at the four hosts of configurations 0 and 8. Splitting needs the 64 hosts of configuration 10, where mbx_fail_log runs in the simulator, which records no coverage.
+   * - ``cp_review_r12_mailbox_overrun``
+     - R12: a push to a mailbox packet that already holds 256 words
+     - ``mbx_limits`` (cfg0)
+   * - ``cp_review_r13_loads_back_to_back``
+     - R13: every macro LOADed in consecutive grants
+     - ``mem_boot_load_time`` (cfg0)
+   * - ``cp_review_s1_commit_switches_reads``
+     - S1: the second COMMIT after ADD_COLUMN switches reads to the spare
+     - ``repair_soft_stuck_column`` (cfg8)
+   * - ``cp_review_s3_bad_stored_header``
+     - S3: a stored header word of the OTP image differs from the one the loader builds
+     - ``mem_boot_bad_image`` (cfg0)
+   * - ``cp_review_s4_load_waits_for_engines``
+     - S4: an MBIST packet that loads a program waits for the running engines
+     - ``cover_load_waits_for_run`` (cfg0)
+   * - ``cp_review_s5_abort_cuts_body``
+     - S5: PORT_CTRL.ABORT cuts a port packet in its body
+     - ``pkt_port_abort`` (cfg0)
+   * - ``cp_review_s6_owner_change_abort``
+     - S6: a NET_OWNER change aborts a partly sent pattern
+     - ``mbx_limits`` (cfg0)
+   * - ``cp_review_n1_applied_after_bad_boot``
+     - N1: a clean image applied by a pass after a bad boot image
+     - ``repair_scrub_applied_after_bad_boot`` (cfg8)
+   * - ``cp_review_n2_events_before_applied``
+     - N2: ECC events taken before a clean image is applied
+     - ``repair_scrub_applied_after_bad_boot`` (cfg8)
+   * - ``cp_review_n3_interval_lowered``
+     - N3: SCRUB_INTERVAL lowered between passes
+     - ``repair_scrub_interval_lower`` (cfg8)
+   * - ``cp_review_n4_restore_under_mbist``
+     - N4: a RESTORE answered RB_ALREADY under MBIST
+     - ``repair_scrub_restore_under_mbist`` (cfg8)
+   * - ``cp_review_n5_event_storm``
+     - N5: the soft-repair table takes an event in 32 consecutive cycles
+     - ``repair_ecc_storm`` (cfg8)
+   * - ``cp_review_n6_decoder_stall``
+     - N6: the decoder input held by short codewords back to back
+     - ``flight_short_codewords`` (cfg8)
+   * - ``cp_review_n7_repair_read_answered``
+     - N7: a READ from REPAIR_SEL answered after repair_ready
+     - ``flight_repair_read_bound`` (cfg8)
+   * - ``cp_review_n8_read_only_write``
+     - N8: a write to a read-only register answered with an error
+     - ``flight_apb_read_only`` (cfg8)
+   * - ``cp_review_n9_event_at_pass_end``
+     - N9: an event counted in the cycle a pass frees the table
+     - ``cover_ecc_storm_passes`` (cfg8)
+   * - ``cp_review_n11_ecc_lost_at_switch``
+     - N11: an ECC event lost within four cycles of a steering change
+     - ``repair_ecc_lost_at_switch`` (cfg8)
+   * - ``cp_review_n13_read_shows_pending``
+     - N13: a READ from REPAIR_SEL that shows a pending spare
+     - ``repair_flags_pending_aged`` (cfg8)
+
+Cases without a cover point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A few cases of the design review cannot be seen as a cover point of the
+simulation:
+
+* S2 (three copies of a voted register merged by synthesis) is checked on the
+  netlist by ``test-synth`` and ``make synth``, which count the copies of every
+  voted register.
+* N10 (the scrub interval count after more than 2^32 idle cycles) needs 2^32
+  cycles, so no test reaches it. The saturation is stated in the
+  specification only.
+* N12 (the reset of the APB master and the AXI4-Stream partners) is a rule for
+  the system, stated in the specification only.
+
+Tests of the coverage holes
+---------------------------
+
+The tests below were written for the points and lines that the other tests
+did not reach. They are in ``dv/tests/test_top_cover.cpp`` and run in
+configurations 0 and 8 (``dv/tb/cover.mk``), which also runs the existing
+``repair_scrub_pass_time`` in configuration 8. Like every top-level test, each
+one checks its outcome against the model or against a rule of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Test
+     - Builds
+     - What it checks
+   * - ``cover_tap_resets``
+     - cfg0
+     - An access in the first TCK cycle after ``trst_n``, a result kept through
+       Test-Logic-Reset reached with TMS, and a queued result discarded by
+       ``trst_n``
+   * - ``cover_tap_request_in_reset``
+     - cfg0
+     - A request shifted in while ``rst_n`` is low is dropped and reported as
+       lost, and ``rst_n`` alone discards a waiting result
+   * - ``cover_tck_stop_trst``
+     - cfg0
+     - TCK stopped in Shift-DR and ``trst_n`` asserted while the port streams.
+       The partly shifted write is not carried out and every scan bit is
+       checked
+   * - ``cover_boot_reset``
+     - cfg0, cfg8
+     - ``rst_n`` in the boot load and after it. The new load reads every image
+       word from word 0 before ``repair_ready``, and the words are the image's
+   * - ``cover_egress_stall_burst``
+     - cfg0, cfg8
+     - Short packets with ACK and STATUS requests and CRC faults while the
+       egress is stopped. Every response matches the model afterwards
+   * - ``cover_active_set_change``
+     - cfg0, cfg8
+     - The active set changed between patterns with chains one bit apart,
+       every scan bit checked
+   * - ``cover_ack_queues_full``
+     - cfg0, cfg8
+     - REPAIR and MBIST ACKs held at a stopped egress. Every ACK arrives and
+       every repair word is written in packet order
+   * - ``cover_clear_meets_event``
+     - cfg8
+     - A clearing write of ``ERR_CRC`` and of ``IRQ_STATUS`` moved across the
+       cycle of the event. The reading switches from one to zero exactly once
+   * - ``cover_repair_sel_busy``
+     - cfg8
+     - A ``REPAIR_SEL`` write while a read waits for the boot load is refused
+       and changes nothing
+   * - ``cover_mailbox_overflow``
+     - cfg8
+     - Responses to a full outgoing mailbox are dropped whole, the stored ones
+       are kept, and the dropped ones use their sequence numbers
+   * - ``cover_mailbox_bad_header``
+     - cfg8
+     - A mailbox packet with a failing header is discarded, and ERROR HEADER
+       with the count of its words comes ahead of the next response
+   * - ``cover_read_disagree``
+     - cfg8
+     - A repair-register read that meets an upset of one copy reports
+       ``DISAGREE`` and returns the voted word
+   * - ``cover_repair_bus_contention``
+     - cfg8
+     - A long REPAIR packet, scrub passes and repair-register reads at once.
+       Every read returns a word its macro held
+   * - ``cover_scrub_meets_repair``
+     - cfg8
+     - A REPAIR WRITE moved across the scrub's READ and RESTORE of its macro.
+       The macro keeps the word written, and the RESTORE is counted only when
+       the WRITE comes after it
+   * - ``cover_ecc_storm_passes``
+     - cfg8
+     - An ECC storm while scrub passes free the counter table. Every accepted
+       event is counted once in ``ECC_EVENTS`` or ``ECC_LOST``
+   * - ``cover_load_waits_for_run``
+     - cfg0
+     - A program load sent during a run waits for it, so the run keeps its
+       program and finds a fault that only its last element reads
+   * - ``cover_bira_overflow``
+     - cfg0
+     - A serial run whose fails overflow the analyzer's table gives the
+       model's unrepairable result with ``overflow`` set
+   * - ``cover_repair_no_ack``
+     - cfg0, cfg8
+     - REPAIR packets without an ACK request are written in order and send no
+       ACK
+   * - ``cover_mbist_bad_length``
+     - cfg0, cfg8
+     - MBIST packets whose length does not match their command are refused,
+       start no engine and are counted in ``ERR_REFUSED``. This test fails
+       (see the known issues): the refusals are answered but not counted
