@@ -430,7 +430,7 @@ Each reset alone in mid-traffic, and an access in the first cycle after it. A re
      - ``cover_tap_resets`` (cfg0)
    * - ``cp_trst_first_tck_access``
      - The TAP leaves Test-Logic-Reset at the first TCK edge after trst_n is released
-     - ``cover_ack_queues_full`` (cfg0)
+     - ``cover_abort_in_header`` (cfg0)
    * - ``cp_tap_tlr_by_tms_keeps_queue``
      - Test-Logic-Reset reached through TMS with a result queued
      - ``cover_tap_resets`` (cfg0)
@@ -754,3 +754,13 @@ specification.
      - MBIST packets whose length does not match their command are refused,
        start no engine and are counted in ``ERR_REFUSED``. This test fails
        (see the known issues): the refusals are answered but not counted
+   * - ``cover_abort_in_header``
+     - cfg0, cfg8
+     - ``PORT_CTRL.ABORT`` with half a header taken, and while the framer hunts
+       (ground) or discards to TLAST (flight) after a failing header. No ERROR
+       follows. This test fails in the flight build (see the known issues):
+       the discard ended by the abort is reported with ERROR HEADER
+   * - ``cover_mbist_no_macro``
+     - cfg0, cfg8
+     - A run whose macro mask names no macro of the engine sends one
+       MBIST_RESULT with no macro and no fail

@@ -893,4 +893,70 @@ CPN_TEST(cover_mbist_bad_length) {
   h.check(h.wait_ack(seq, 20000).has_value(), "a well-formed load is answered afterwards");
 }
 
+// PORT_CTRL.ABORT while the framer holds half a header, and while it hunts (ground) or
+// discards to TLAST (flight) after a failing header. Neither sends an ERROR, and the port
+// carries packets normally once ABORT is cleared.
+CPN_TEST(cover_abort_in_header) {
+  h.set_watchdog(400000);
+  const uint32_t err_header = REG_ERR_BASE + CAUSE_HEADER * 4;
+  const uint32_t err_aborted = REG_ERR_BASE + CAUSE_ABORTED * 4;
+  h.reg_write(err_header, 0);
+  h.reg_write(err_aborted, 0);
+  size_t errors = 0;
+  auto count_errors = [&] {
+    size_t count = 0;
+    for (const RxPacket& packet : h.responses()) count += packet.header.type == PKT_ERROR;
+    return count;
+  };
+
+  for (int round = 0; round < 2; ++round) {
+    if (round == 0) {
+      h.info("first header word only, then ABORT");
+      Packet packet;
+      packet.header.type = PKT_CONTROL;
+      packet.header.length = 1;
+      packet.header.seq = h.sender().next_seq();
+      packet.payload = {0};
+      if (h.flight()) {
+        packet.header.rs = true;
+        packet.header.t = 16;
+      }
+      h.send_words({encode_packet(packet)[0]});
+    } else {
+      h.info("words that fail the header check and have no end, then ABORT");
+      h.send_words(std::vector<uint32_t>(6, 0x12345678u));
+    }
+    h.wait_ingress_idle(2000);
+    h.cycles(40);
+    errors = count_errors();
+    h.reg_write(REG_PORT_CTRL, 1);
+    h.cycles(40);
+    h.reg_write(REG_PORT_CTRL, 0);
+    h.cycles(40);
+    uint32_t seq = h.sender().queue(control(1, true));
+    h.check(h.wait_ack(seq, 20000).has_value(), "ACK of the packet after ABORT, round %d", round);
+    h.check(count_errors() == errors, "no ERROR for the words ABORT dropped, round %d", round);
+  }
+  h.check(h.reg_read(err_aborted) == 0, "ERR_ABORTED zero, no header had passed");
+  h.check(h.reg_read(err_header) == 1, "ERR_HEADER counts the failed header once");
+}
+
+// An MBIST run whose macro mask names no macro of the engine sends one MBIST_RESULT with
+// no macro, no fail and last set
+CPN_TEST(cover_mbist_no_macro) {
+  MemBench bench(h);
+  h.set_watchdog(400000);
+  h.check(bench.boot(), "boot load ends");
+  if (!h.check(bench.macros() < 32, "a macro index beyond the engine's macros exists")) return;
+  mem::MbistCommand command;
+  command.load = true;
+  command.program = mem::MarchProgram::march_c_minus(0, false);
+  command.macro_mask = 1u << 31;
+  bench.send_mbist(command, true);
+  std::optional<std::vector<uint32_t>> result = bench.wait_result(100000);
+  if (!h.check(result.has_value(), "MBIST_RESULT of the run with no macro")) return;
+  bench.check_parallel_result(*result, 0, false, 0);
+  h.check(h.reg_read(0x09 * 4) == 0, "the engine is idle again");
+}
+
 }  // namespace cpn
