@@ -266,7 +266,7 @@ Every repair-bus operation with each of its answers. ``RB_NO_MACRO`` is not list
      - ``cover_read_disagree`` (cfg8)
    * - ``cp_rb_three_sources``
      - Three or more repair-bus sources request in one cycle
-     - Not reached (known miss). cover_repair_bus_contention runs REPAIR writes, scrub passes and repair-register reads together, but the scrub requests the bus only for a few cycles of each pass at four macros, and no run has met two other sources in one of them.
+     - ``cover_soft_repair_contention`` (cfg8)
    * - ``cp_mem_repair_word_upset``
      - A copy of a repair word upset
      - ``mem_repair_upset`` (cfg0)
@@ -384,7 +384,7 @@ Each port under backpressure and each queue of the design full. A queue counts a
      - Not reached (known miss). A pass must hold 16 READs or RESTOREs outstanding, which needs more than the four macros of configurations 0 and 8. Configuration 11 (512 macros) reaches it in the simulator, which records no coverage.
    * - ``cp_fifo_soft_queue_full``
      - Soft repair: ADD_COLUMN queue full
-     - Not reached (known miss). The queue fills only when four columns reach the threshold while the repair bus serves the other sources ahead of soft repair.
+     - ``cover_soft_repair_contention`` (cfg8)
    * - ``cp_fifo_soft_sent_full``
      - Soft repair: queue of ADD_COLUMNs awaiting their answer full
      - Not reached (known miss). An ADD_COLUMN is answered 3 + 2K cycles after its grant, at most seven cycles, so fewer than eight are ever waiting for their answers.
@@ -764,3 +764,9 @@ specification.
      - cfg0, cfg8
      - A run whose macro mask names no macro of the engine sends one
        MBIST_RESULT with no macro and no fail
+   * - ``cover_soft_repair_contention``
+     - cfg8
+     - Soft repair at a threshold of one under an ECC storm, with a scrub pass
+       and repair-register reads on the repair bus. Each spare column in use
+       is on an IO of its own, ``ADDED`` counts them, and "no spare" raises
+       the interrupt

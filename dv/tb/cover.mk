@@ -10,4 +10,4 @@ TOP_TESTS_CFG8 += cover_boot_reset:1 cover_egress_stall_burst:1 cover_active_set
   cover_mailbox_bad_header:1 cover_read_disagree:1 cover_repair_bus_contention:1 \
   cover_scrub_meets_repair:1 cover_ecc_storm_passes:1 repair_scrub_pass_time:1 \
   cover_repair_no_ack:1 cover_mbist_bad_length:1 \
-  cover_abort_in_header:1 cover_mbist_no_macro:1
+  cover_abort_in_header:1 cover_mbist_no_macro:1 cover_soft_repair_contention:1

@@ -959,4 +959,78 @@ CPN_TEST(cover_mbist_no_macro) {
   h.check(h.reg_read(0x09 * 4) == 0, "the engine is idle again");
 }
 
+// Soft repair at a threshold of one under an ECC storm on every macro, while a scrub pass
+// and repair-register reads share the repair bus. Every macro ends with at most its own
+// spare columns in use, each on an IO of its own, ADDED counts them, and the "no spare"
+// answers raise the interrupt. The storm stops before a second COMMIT could switch reads
+// to a spare that the storm never filled.
+CPN_TEST(cover_soft_repair_contention) {
+  if (!h.check(h.flight(), "soft repair exists in the flight build only")) return;
+  MemBench bench(h);
+  h.set_watchdog(2000000);
+  h.set_apb_gap_probability(0.0);
+  h.check(bench.boot(), "boot load ends");
+  const uint32_t scrub_interval = 0x02 * 4;
+  const uint32_t soft_threshold = 0x03 * 4;
+  const uint32_t soft_status = 0x32 * 4;
+  const uint32_t soft_counts = 0x33 * 4;
+  const uint32_t ecc_events = 0x34 * 4;
+  const uint32_t ecc_lost = 0x35 * 4;
+  h.reg_write(REG_IRQ_ENABLE, 1);
+  h.reg_write(soft_threshold, 1);
+  for (int m = 0; m < bench.macros(); ++m) {
+    auto count = std::make_shared<uint32_t>(0);
+    MemBench* bench_ptr = &bench;
+    bench.set_generator(m, [bench_ptr, m, count](mem::FuncOp* op) {
+      MemBench& b = *bench_ptr;
+      op->we = *count < 8;
+      op->addr = op->we ? *count : static_cast<uint32_t>(b.h.random(8));
+      op->data = op->we ? b.random_data(b.geom(m).width) : mem::RawBits();
+      ++*count;
+      return true;
+    });
+    bench.set_ecc_storm(m, true);
+  }
+  // One pass runs inside the storm, so its COMMIT only ages the spares added before it
+  h.reg_write(scrub_interval, 200);
+  bench.start_traffic(false);
+  const uint64_t storm_end = h.cycle() + 600;
+  while (h.cycle() < storm_end) {
+    h.reg_write(0x20 * 4, static_cast<uint32_t>(h.random(bench.macros())));
+    for (int poll = 0; poll < 20 && !(h.reg_read(0x21 * 4) & 1); ++poll) {
+    }
+  }
+  bench.stop_traffic();
+  h.reg_write(scrub_interval, 0);
+  h.cycles(600);
+
+  uint32_t added = 0;
+  for (int m = 0; m < bench.macros(); ++m) {
+    const RepairGeom g = bench.geom(m);
+    const uint64_t word = h.repair_word(m);
+    std::set<uint32_t> ios;
+    for (uint32_t j = 0; j < g.spare_cols; ++j) {
+      if (!((word >> (9 * j + 8)) & 1)) continue;
+      const uint32_t io = (word >> (9 * j)) & 0xFF;
+      h.check(io < g.width && ios.insert(io).second, "macro %d spare %u on IO %u", m, j, io);
+      ++added;
+    }
+  }
+  const uint32_t counts = h.reg_read(soft_counts);
+  h.info("SOFT_COUNTS %08x, %u spare columns in use", counts, added);
+  h.check((counts & 0xFF) == added, "SOFT_COUNTS.ADDED %u, %u spare columns in use", counts & 0xFF,
+          added);
+  if ((counts >> 16) & 0xFF) {
+    h.check(h.reg_read(soft_status) & 1, "SOFT_STATUS.NO_SPARE after a no-spare answer");
+    h.check(h.irq_unrepairable(), "irq_unrepairable after a no-spare answer");
+  }
+  uint64_t accepted = 0;
+  for (int m = 0; m < bench.macros(); ++m) accepted += bench.ecc_events_accepted(m);
+  const uint64_t taken = h.reg_read(ecc_events);
+  const uint64_t lost = h.reg_read(ecc_lost);
+  h.check(taken + lost == accepted, "ECC_EVENTS %llu + ECC_LOST %llu, %llu accepted",
+          static_cast<unsigned long long>(taken), static_cast<unsigned long long>(lost),
+          static_cast<unsigned long long>(accepted));
+}
+
 }  // namespace cpn
