@@ -61,7 +61,7 @@ point by its label.
 
 In the tables, a test is named with the configuration it runs in (``cfg0`` is
 the ground build, ``cfg8`` the flight build). Where several tests hit a point,
-the one that aims at it is named.
+the table names the test written for it, or else one of the tests that hit it.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
