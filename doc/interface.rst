@@ -224,11 +224,10 @@ marker.
 The master sends every response packet with TLAST on its last word, and
 ``m_axis_tkeep`` is always all ones. Every response carries RS with the t of
 ``CTRL.RESP_T``. Once ``m_axis_tvalid`` is high it stays high, with
-``m_axis_tdata`` and ``m_axis_tlast`` unchanged, until the word is taken. The
-one exception is ``PORT_CTRL.ABORT`` (Port abort): from the first cycle after
-the APB write that sets it, ``m_axis_tvalid`` is low and the words on offer
-are discarded. ``m_axis_tready`` can be low for any number of cycles. The
-response path then waits, and nothing is lost except through ``ABORT``.
+``m_axis_tdata`` and ``m_axis_tlast`` unchanged, until the word is taken. This
+holds in every case, ``PORT_CTRL.ABORT`` included. ``m_axis_tready`` can be
+low for any number of cycles. The response path then waits, and no response
+word is lost unless ``ABORT`` is set (Port abort).
 
 While ``ABORT`` is set, ``s_axis_tready`` is high from the second cycle after
 the APB write that sets it, and every ingress word is discarded. Here the
@@ -674,9 +673,9 @@ Egress payloads
 Responses use the same header, CRC-32 and RS framing as ingress packets. Each
 destination (port, mailbox) has its own response sequence number, zero after
 reset and advanced by every response packet started there. A response that
-is discarded while ``PORT_CTRL.ABORT`` is set, or dropped by a full mailbox,
-also uses its number, so you can see the gap. In the ground build,
-response RS and its t come from register ``CTRL``. In the flight build,
+is discarded or cut short by ``PORT_CTRL.ABORT`` (Port abort), or dropped by
+a full mailbox, also uses its number, so you can see the gap. In the ground
+build, response RS and its t come from register ``CTRL``. In the flight build,
 responses are always RS-coded with the t in ``CTRL``.
 
 ACK, ERROR and STATUS go to the source of their packet. FAIL_LOG and
@@ -797,9 +796,10 @@ moves about 12 port words in 34 cycles.
 
 A word moves on either port in a cycle where valid and ready are both high at
 the rising edge of ``clk``. The egress port keeps its data stable and its
-valid high from the cycle valid rises until the word is taken. Ingress ready
-can fall at any time, and the sender can lower valid between any two words,
-also in the middle of a packet, in which case the framer waits for the rest.
+valid high from the cycle valid rises until the word is taken, also across a
+port abort. Ingress ready can fall at any time, and the sender can lower
+valid between any two words, also in the middle of a packet, in which case
+the framer waits for the rest.
 
 Scan network
 ------------
@@ -2166,8 +2166,13 @@ Port abort
 ~~~~~~~~~~
 
 ``PORT_CTRL.ABORT`` lets you recover the mailbox and the responses when the
-port's sender or receiver has stopped in the middle of a packet. While
-``ABORT`` is set:
+port's sender or receiver has stopped in the middle of a packet. The ingress
+and egress sides handle it separately.
+
+Ingress under abort
+^^^^^^^^^^^^^^^^^^^
+
+While ``ABORT`` is set:
 
 * the port packet being received, if its header has passed and its last word
   has not yet arrived, is dropped with the cause ABORTED and counted in
@@ -2176,16 +2181,120 @@ port's sender or receiver has stopped in the middle of a packet. While
   ERROR,
 * the port takes no part in arbitration, so mailbox packets pass.
   ``tp_in_ready`` (``s_axis_tready``) is held high and every port word is
-  discarded, so a sender stopped in the middle of a packet is drained,
-* every response word to the port is discarded as if taken, and
-  ``tp_out_valid`` (``m_axis_tvalid``) is low. A response partly sent when
-  ``ABORT`` is set loses its remaining words.
+  discarded, so a sender stopped in the middle of a packet is drained.
 
 A port packet whose last word has arrived is not affected. The port's expected
 sequence number does not change. When ``ABORT`` is cleared, the framer takes
 the next port word as the start of a packet, so a sender that resumes in the
-middle of a packet is resynchronized as after a header failure. Responses to
-the port that start after the clear are sent whole.
+middle of a packet is resynchronized as after a header failure.
+
+Egress under abort
+^^^^^^^^^^^^^^^^^^
+
+The egress port never breaks its handshake rule during an abort. On the
+egress side the abort takes effect in the second cycle after the cycle in
+which the register file carries out the write that sets ``ABORT``. On the
+flight top that is the first cycle after the APB write, which ends at the
+edge at which ``pready`` is high. It ends at the same point after the write
+that clears ``ABORT``.
+
+The word on offer in the cycle in which the abort takes effect (the held
+word) stays on offer, unchanged, until the receiver takes it, however long
+that takes and whether or not ``ABORT`` is cleared first. A held word taken in that same
+cycle counts as taken. Every other response word to the port is discarded
+behind the held word, so the response framer, the response merger and the
+mailbox responses never wait for a stopped receiver.
+
+A response is open on the port when at least one of its words has been
+taken or is held, and its last word has not. The last word is the CRC word
+with RS off, or the last parity word of the last codeword with RS on (the
+word with TLAST on the flight top). The response open when the abort takes
+effect is the cut response. Its words after the held word (or after its last
+word taken, when no word is held) never leave the port. In their place the
+port sends closing words, described below, so the receiver sees the cut
+response end at a known point and rejects it. The closing words follow the
+held word once the receiver has taken it and the response framer has
+finished the cut response internally, which it does at its own rate whatever
+the receiver does.
+
+Every closing word is 0xFFFF_FFFF, except the CRC replacement on the ground
+top below. Read as a header word, 0xFFFF_FFFF has the sync byte 0xFF and
+nonzero reserved bits 15:8, so no header check passes on a pair of words
+that holds it as the first or the second word.
+
+The flight top closes the cut response with TLAST on a word other than the
+last word its header gives, so a receiver that applies the rules of
+Last-word marker drops it with the cause FRAMING and takes the word after the
+TLAST as the start of the next packet:
+
+* when two or more words of the cut response are missing, one closing word
+  with TLAST follows, and the packet ends at least one word early,
+* when only the last word is missing, two closing words follow, the second
+  with TLAST, and the packet ends one word late.
+
+When only header word 0 was sent, the header check fails on word 0 and the
+closing word, and the receiver discards up to the TLAST of that closing word.
+Because every response is RS-coded on the flight top, the receiver cannot
+decode a body cut short, and the marker rule rejects the packet before its
+CRC-32 is checked.
+
+The ground top has no last-word marker, so a receiver frames a response by
+the length in its header. The port completes the cut response with closing
+words to exactly the number of port words its header gives (the header, the
+payload, the CRC word and, with RS on, every parity word, as counted in
+Packets dropped at the header):
+
+* RS off, both header words sent: every closing word is 0xFFFF_FFFF, except
+  the last one, which stands in the place of the CRC word and is the bitwise
+  complement of the CRC-32 over the two header words and every payload word
+  as the receiver sees them, closing words included. The receiver's CRC-32
+  check therefore fails for certain.
+* Only header word 0 sent: every closing word is 0xFFFF_FFFF. The header
+  check fails on word 0 and the first closing word, a receiver that hunts as
+  the ground ingress does finds no header in the closing words, and it
+  resynchronizes at the header of the next response.
+* RS on, both header words sent: every closing word is 0xFFFF_FFFF. The
+  closing symbols act as symbol errors. The receiver rejects the packet,
+  with an uncorrectable codeword or a CRC-32 mismatch, unless its decoder
+  corrects every closing symbol back to the symbol that was cut. That is
+  possible only when the closing words lie in the last codeword and at most
+  t of their symbols differ from the cut ones, and the receiver then reads
+  exactly the response that was cut. As with any corrupted packet, a
+  miscorrection can also pass the CRC-32 by chance. If you need every cut
+  response rejected for certain, clear ``CTRL.RESP_RS`` on the ground top.
+
+What the receiver sees, by the point at which the abort takes effect:
+
+============================================ ===============================================
+Abort takes effect                           Words the receiver sees
+============================================ ===============================================
+No response open, no word held               Nothing from the cut, no closing word
+Held word is a response's last word          That response whole, no closing word
+A response open, held word not its last      The words taken, the held word, then the
+                                             closing words
+A response open, no word held                The words taken, then the closing words
+============================================ ===============================================
+
+This holds whatever the receiver does with ready during the abort: taking
+every word, holding ready low for any time, or holding it low through the
+whole abort and raising it after the clear. The receiver sees the held word
+and the closing words in each case, in this order, and before any later
+response.
+
+Responses to the port that the response framer starts while ``ABORT`` is set
+are discarded whole, and a response it started while ``ABORT`` was set and
+has not finished when ``ABORT`` is cleared is discarded to its end as well.
+Each of them uses its sequence number (Egress payloads), so the receiver sees
+a gap. Responses that the framer starts after the clear leave whole, after
+the held word and the closing words of the cut response. Setting ``ABORT``
+again while a held word or closing words are still waiting changes nothing
+for them, and the new abort can cut only a response that starts after them.
+
+``rst_n`` clears the held word and the closing words with the rest of the
+response path. The receiver can then see a response with fewer words than
+its header gives and no TLAST, as described in Resets of the flight top, and
+must drop it. On the ground top the receiver resynchronizes by hunting for
+the next header.
 
 TAP
 ~~~
