@@ -17,7 +17,6 @@ module cpn_resp_framer
     // Response coding from the registers
     input  logic                        resp_rs,
     input  logic           [       4:0] resp_t,
-    input  logic                        port_abort,
     // Port adapter
     output logic                        port_valid,
     input  logic                        port_ready,
@@ -192,15 +191,15 @@ module cpn_resp_framer
   assign enc_out_ready = word_ready;
   assign direct_ready = word_ready && !enc_out_valid;
 
-  // Route by destination. The port is never held by the mailbox, and words
-  // to the port are discarded while it is aborted.
-  assign port_valid = word_valid && dest == DEST_PORT && !port_abort;
+  // Route by destination. The port is never held by the mailbox, and the port
+  // adapter takes every word during a port abort.
+  assign port_valid = word_valid && dest == DEST_PORT;
   assign port_data = word_data;
   assign port_last = word_last;
   assign mbx_valid = word_valid && dest == DEST_MAILBOX;
   assign mbx_data = word_data;
   assign mbx_last = word_last;
-  assign word_ready = (dest == DEST_MAILBOX) || port_abort || port_ready;
+  assign word_ready = (dest == DEST_MAILBOX) || port_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mbx_overflow <= 1'b0;
@@ -281,7 +280,7 @@ module cpn_resp_framer
   assert property (@(posedge clk) disable iff (!rst_n)
       state == R_BODY && in_valid && in_beat.eop |-> body_left == BODY_W'(2))
   else $error("cpn_resp_framer: payload length differs from the descriptor");
-  assert property (@(posedge clk) disable iff (!rst_n) port_valid && !port_ready |=> port_valid || port_abort)
+  assert property (@(posedge clk) disable iff (!rst_n) port_valid && !port_ready |=> port_valid)
   else $error("cpn_resp_framer: port valid dropped while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid)
   else $error("cpn_resp_framer: input valid dropped while stalled");

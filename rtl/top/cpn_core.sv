@@ -258,8 +258,7 @@ module cpn_core
       .mbx_rsp_last(mbx_rsp_last)
   );
 
-  // Register the abort once for the egress side, so the response framer and
-  // the port adapter discard the same words
+  // Register the abort once for the egress side, off the register file's path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) port_abort <= 1'b0;
     else port_abort <= abort_ctrl;
@@ -395,7 +394,6 @@ module cpn_core
       .in_beat(merged_beat),
       .resp_rs(ctrl_resp_rs),
       .resp_t(ctrl_resp_t),
-      .port_abort(port_abort),
       .port_valid(tx_valid),
       .port_ready(tx_ready),
       .port_data(tx_data),

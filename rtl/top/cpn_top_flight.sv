@@ -184,8 +184,12 @@ module cpn_top_flight
   assert property (@(negedge clk) !rst_n_sync |-> !s_axis_tready && !m_axis_tvalid && !pready)
   else $error("cpn_top_flight: port live while the logic is in reset");
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid || port_abort)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
   else $error("cpn_top_flight: TVALID dropped before TREADY");
+  assert property (@(posedge clk) disable iff (!rst_n_sync) m_axis_tvalid && !m_axis_tready |=> $stable(
+      {m_axis_tdata, m_axis_tlast}
+  ))
+  else $error("cpn_top_flight: TDATA or TLAST changed before TREADY");
   assert property (@(posedge clk) disable iff (!rst_n_sync) m_axis_tvalid |-> m_axis_tkeep == '1)
   else $error("cpn_top_flight: partial egress word");
 
