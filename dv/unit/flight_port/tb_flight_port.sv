@@ -238,8 +238,15 @@ module tb_flight_port;
     end
   end
 
-  // Egress scoreboard and AXI4-Stream stability at the master
+  // Egress model and AXI4-Stream stability at the master. The model follows
+  // Port abort in the specification: the word on offer when the abort takes
+  // effect is held, every other word is dropped until the framer ends the
+  // response it is in after the clear, and a cut response is closed by one
+  // word 0xFFFF_FFFF with TLAST, or by two when only its last word is missing.
+  localparam logic [WORD_W-1:0] CLOSE_WORD = '1;
+
   beat_t        master_expected       [$];
+  bit           master_is_close       [$];
   int           master_pushed = 0;
   int           master_sent = 0;
   time          master_first_time;
@@ -247,40 +254,145 @@ module tb_flight_port;
   logic         master_stalled = 1'b0;
   logic  [32:0] master_held;
 
+  bit           model_drain = 1'b0;
+  bit           model_drop_q = 1'b0;
+  bit           model_in_open = 1'b0;
+  bit           model_rx_open = 1'b0;
+  bit           model_cutting = 1'b0;
+  int           model_missing = 0;
+  bit           model_held_pending = 1'b0;
+  int           cycles_out_of_reset = 0;
+
+  // Abort points reached, for the case checks
+  int           cuts_idle = 0;
+  int           cuts_last = 0;
+  int           cuts_one = 0;
+  int           cuts_many = 0;
+  int           held_after_clear = 0;
+  int           closes_sent = 0;
+
+  function automatic bit closes_waiting();
+    if (model_cutting) return 1'b1;
+    for (int index = 1; index < master_is_close.size(); index++) begin
+      if (master_is_close[index]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Queue the closing words once the cut response's last word has gone by
+  task automatic model_close();
+    if (model_missing == 1) begin
+      master_expected.push_back('{data: CLOSE_WORD, last: 1'b0, keep_ok: 1'b1});
+      master_is_close.push_back(1'b1);
+      cuts_one++;
+    end else begin
+      cuts_many++;
+    end
+    master_expected.push_back('{data: CLOSE_WORD, last: 1'b1, keep_ok: 1'b1});
+    master_is_close.push_back(1'b1);
+  endtask
+
+  // Keep the word on offer and drop every word behind it. Those up to the
+  // cut response's last word count as missing.
+  task automatic model_cut();
+    bit held;
+    bit open;
+    beat_t behind[$];
+    held = m_tvalid;
+    if (held && master_expected.size() == 0) begin
+      fail("master offers a word the model does not hold");
+      return;
+    end
+    open = held ? !master_expected[0].last : model_rx_open;
+    while (master_expected.size() > (held ? 1 : 0)) begin
+      behind.push_front(master_expected.pop_back());
+      void'(master_is_close.pop_back());
+    end
+    model_missing = 0;
+    model_cutting = open;
+    model_held_pending = held && open;
+    if (!open && held) cuts_last++;
+    if (!open && !held) cuts_idle++;
+    foreach (behind[index]) begin
+      if (model_cutting) begin
+        model_missing++;
+        if (behind[index].last) begin
+          model_cutting = 1'b0;
+          model_close();
+        end
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       master_expected.delete();
+      master_is_close.delete();
       master_stalled <= 1'b0;
+      model_drain = 1'b0;
+      model_drop_q = 1'b0;
+      model_in_open = 1'b0;
+      model_rx_open = 1'b0;
+      model_cutting = 1'b0;
+      model_missing = 0;
+      model_held_pending = 1'b0;
+      cycles_out_of_reset = 0;
     end else begin
+      bit drop;
       if (m_tvalid && m_tkeep != '1) fail("master TKEEP not all ones");
-      if (master_stalled && !tx_abort) begin
+      if (master_stalled) begin
         if (!m_tvalid) fail("master TVALID dropped before TREADY");
         else if ({m_tlast, m_tdata} != master_held) fail("master TDATA or TLAST changed");
       end
       master_stalled <= m_tvalid && !m_tready;
       master_held <= {m_tlast, m_tdata};
-      if (tx_abort) begin
-        if (m_tvalid) fail("master TVALID high during abort");
-        master_expected.delete();
-      end else if (m_tvalid && m_tready) begin
+      drop = tx_abort || model_drain;
+      if (tx_abort && !tx_ready && cycles_out_of_reset > 0) fail("framer stalled during an abort");
+      cycles_out_of_reset++;
+
+      // Cut when the abort takes effect, unless closing words still wait
+      if (drop && !model_drop_q && !closes_waiting()) model_cut();
+
+      // Words the receiver takes
+      if (m_tvalid && m_tready) begin
         if (master_sent == 0) master_first_time = $time;
         master_last_time = $time;
         if (master_expected.size() == 0) begin
           fail("egress word sent that was never pushed");
         end else begin
           beat_t want;
+          bit is_close;
           want = master_expected.pop_front();
+          is_close = master_is_close.pop_front();
           if (want.data != m_tdata || want.last != m_tlast) begin
             fail($sformatf(
                  "egress word %h/%b, expected %h/%b", m_tdata, m_tlast, want.data, want.last));
           end
+          if (is_close) closes_sent++;
+          if (model_held_pending && !tx_abort) held_after_clear++;
+          model_held_pending = 1'b0;
         end
+        model_rx_open = !m_tlast;
         master_sent++;
       end
-      if (tx_valid && tx_ready && !tx_abort) begin
-        master_expected.push_back('{data: tx_data, last: tx_last, keep_ok: 1'b1});
+
+      // Words the framer hands over, dropped or queued
+      if (tx_valid && tx_ready) begin
+        if (drop && model_cutting) begin
+          model_missing++;
+          if (tx_last) begin
+            model_cutting = 1'b0;
+            model_close();
+          end
+        end else if (!drop) begin
+          master_expected.push_back('{data: tx_data, last: tx_last, keep_ok: 1'b1});
+          master_is_close.push_back(1'b0);
+        end
+        model_in_open = !tx_last;
         master_pushed++;
       end
+      model_drain = drop && model_in_open;
+      model_drop_q = drop;
     end
   end
 
@@ -293,7 +405,7 @@ module tb_flight_port;
   logic tx_ready_seen = 1'b0;
 
   always @(posedge clk) s_tready_seen <= s_tready && rst_n;
-  always @(posedge clk) tx_ready_seen <= tx_ready && rst_n && !tx_abort;
+  always @(posedge clk) tx_ready_seen <= tx_ready && rst_n;
 
   int send_gap_percent = 0;
   int sink_stall_percent = 0;
@@ -324,14 +436,12 @@ module tb_flight_port;
   // Framer side of the ingress adapter
   always @(negedge clk) rx_ready <= $urandom_range(99) >= sink_stall_percent;
 
-  // Response framer stand-in: holds each word until taken, quiet during abort
+  // Response framer stand-in: holds each word until taken, abort or not
   task automatic master_send(input int words);
     int sent = 0;
     while (sent < words) begin
       @(negedge clk);
-      if (tx_abort) begin
-        tx_valid = 1'b0;
-      end else if (!tx_valid && $urandom_range(99) >= send_gap_percent) begin
+      if (!tx_valid && $urandom_range(99) >= send_gap_percent) begin
         tx_valid = 1'b1;
         tx_data  = $urandom();
         tx_last  = $urandom_range(5) == 0;
@@ -347,8 +457,9 @@ module tb_flight_port;
     tx_valid = 1'b0;
   endtask
 
-  // Receiver of the egress port
-  always @(negedge clk) m_tready <= $urandom_range(99) >= sink_stall_percent;
+  // Receiver of the egress port, which a case can stop
+  bit sink_stopped = 1'b0;
+  always @(negedge clk) m_tready <= !sink_stopped && $urandom_range(99) >= sink_stall_percent;
 
   // One APB4 access; waits counts the access-phase cycles with PREADY low
   task automatic apb_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
@@ -571,27 +682,65 @@ module tb_flight_port;
     tx_valid = 1'b0;
   endtask
 
-  task automatic case_master_abort();
-    int sent_before;
-    send_gap_percent   = 10;
-    sink_stall_percent = 60;
+  // Aborts of random length at random points, with the receiver live and
+  // stalling at random, and the framer leaving gap_percent idle cycles. stop_cycles stops the receiver at each abort for up
+  // to that many cycles, and a negative value holds it stopped through the
+  // whole abort and a few cycles past the clear.
+  task automatic master_abort_run(input int aborts, input int stop_cycles, input int gap_percent);
+    send_gap_percent   = gap_percent;
+    sink_stall_percent = 40;
     fork
-      master_send(1500);
+      master_send(aborts * 90);
       begin
-        repeat (5) begin
-          repeat ($urandom_range(100, 300)) @(posedge clk);
-          @(negedge clk);
+        repeat (aborts) begin
+          int length;
+          repeat ($urandom_range(10, 120)) @(negedge clk);
+          length = $urandom_range(1, 30);
           tx_abort = 1'b1;
-          sent_before = master_sent;
-          repeat ($urandom_range(1, 20)) @(negedge clk);
-          if (master_sent != sent_before) fail("egress word sent during abort");
-          tx_abort = 1'b0;
+          if (stop_cycles < 0) begin
+            sink_stopped = 1'b1;
+            repeat (length) @(negedge clk);
+            tx_abort = 1'b0;
+            repeat ($urandom_range(0, 6)) @(negedge clk);
+            sink_stopped = 1'b0;
+          end else begin
+            fork
+              begin
+                sink_stopped = stop_cycles > 0;
+                repeat ($urandom_range(0, stop_cycles)) @(negedge clk);
+                sink_stopped = 1'b0;
+              end
+              repeat (length) @(negedge clk);
+            join
+            tx_abort = 1'b0;
+          end
         end
       end
     join
     drain_master();
-    if (master_expected.size() != 0) fail("egress words left after the abort cases");
-    report("master_abort");
+    if (master_expected.size() != 0) begin
+      fail($sformatf("%0d egress words left after the aborts", master_expected.size()));
+    end
+    $display("  cuts so far: %0d idle, %0d on a last word, %0d one word short, %0d longer; %0d closing words",
+             cuts_idle, cuts_last, cuts_one, cuts_many, closes_sent);
+  endtask
+
+  task automatic case_master_abort();
+    master_abort_run(60, 0, 10);
+    report("master_abort_live");
+    master_abort_run(60, 0, 90);
+    report("master_abort_sparse");
+    master_abort_run(60, 40, 10);
+    report("master_abort_stalled");
+    master_abort_run(60, -1, 10);
+    $display("  %0d held words taken after the clear", held_after_clear);
+    report("master_abort_stopped");
+    // Every abort point of the specification was reached
+    if (cuts_idle == 0 || cuts_last == 0 || cuts_one == 0 || cuts_many == 0) begin
+      fail("an abort point was never reached");
+    end
+    if (held_after_clear == 0) fail("no held word was taken after the clear");
+    report("master_abort_points");
   endtask
 
   task automatic case_master_reset();

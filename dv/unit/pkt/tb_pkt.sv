@@ -72,6 +72,7 @@ module tb_pkt;
   logic [WORD_W-1:0] tp_out_data;
   logic tp_out_valid;
   logic tp_out_ready;
+  logic tp_out_last;
   logic tp_in_last;
   logic tp_in_keep_ok;
   logic rx_valid, rx_ready, rx_last, rx_keep_ok;
@@ -131,8 +132,9 @@ module tb_pkt;
       .rst_n_out(rst_n)
   );
 
-  // The ground port goes through its adapter. The flight port is driven
-  // straight into the framer, with TLAST and TKEEP from the testbench.
+  // The ground port goes through its adapter. The flight ingress is driven
+  // straight into the framer, with TLAST and TKEEP from the testbench, and the
+  // flight egress goes through the AXI4-Stream master.
   if (!FLIGHT) begin : g_ground_port
     cpn_port_ground u_port (
         .clk(clk),
@@ -160,9 +162,27 @@ module tb_pkt;
     assign rx_data = tp_in_data;
     assign rx_last = tp_in_last;
     assign rx_keep_ok = tp_in_keep_ok;
-    assign tp_out_valid = tx_valid && !port_abort;
-    assign tx_ready = tp_out_ready || port_abort;
-    assign tp_out_data = tx_data;
+
+    logic [KEEP_W-1:0] tp_out_keep;
+
+    cpn_axis_master u_master (
+        .clk(clk),
+        .rst_n(rst_n),
+        .tx_valid(tx_valid),
+        .tx_ready(tx_ready),
+        .tx_data(tx_data),
+        .tx_last(tx_last),
+        .tx_abort(port_abort),
+        .m_axis_tdata(tp_out_data),
+        .m_axis_tkeep(tp_out_keep),
+        .m_axis_tlast(tp_out_last),
+        .m_axis_tvalid(tp_out_valid),
+        .m_axis_tready(tp_out_ready)
+    );
+  end
+
+  if (!FLIGHT) begin : g_ground_last
+    assign tp_out_last = 1'b0;
   end
 
   cpn_framer #(
@@ -289,7 +309,6 @@ module tb_pkt;
       .in_beat(merged_beat),
       .resp_rs(resp_rs),
       .resp_t(resp_t),
-      .port_abort(port_abort),
       .port_valid(tx_valid),
       .port_ready(tx_ready),
       .port_data(tx_data),
@@ -421,9 +440,10 @@ module tb_pkt;
     end
   end
 
-  // Egress readiness
+  // Egress readiness; a case can stop the receiver
+  bit egress_stopped = 1'b0;
   always @(posedge clk) begin
-    tp_out_ready <= $urandom_range(99) >= egress_stall_pct;
+    tp_out_ready <= !egress_stopped && $urandom_range(99) >= egress_stall_pct;
   end
   assign mbx_rsp_ready = 1'b1;
 
@@ -519,6 +539,119 @@ module tb_pkt;
 
   int unsigned egress_words[2][$];
 
+  // Port responses under abort. Only FAIL_LOG packets go to the port then, so
+  // they leave in order and the receiver can place every packet it gets.
+  bit port_cut_mode = 1'b0;
+  int cuts_header = 0;
+  int cuts_middle = 0;
+  int cuts_short_one = 0;
+  int cuts_whole = 0;
+  // A response can be discarded by an abort during the packet before it or
+  // since that packet was placed
+  bit abort_since_place = 1'b0;
+  bit abort_at_last_place = 1'b0;
+
+  always @(posedge clk) if (port_abort) abort_since_place = 1'b1;
+
+  localparam int unsigned CLOSE_WORD = 32'hFFFF_FFFF;
+
+  // Port words of a predicted response, with the current coding
+  function automatic void response_words(output int unsigned words[$], input response r,
+                                         input int seq);
+    bit rs;
+    int t;
+    rs = resp_rs || FLIGHT;
+    t = rs ? int'(resp_t) : 1;
+    build_packet(words, r.ptype, r.words.size(), seq, 0, rs, t, FAULT_NONE, r.words);
+  endfunction
+
+  // Check one received packet against the specification's port abort: whole,
+  // or a prefix closed as the specification says
+  function automatic bit cut_matches(input int unsigned got[$], input int unsigned full[$],
+                                     input bit rs);
+    int common;
+    int rest;
+    common = 0;
+    while (common < got.size() && common < full.size() && got[common] == full[common]) common++;
+    if (common == 0 || common == full.size()) return 0;
+    rest = got.size() - common;
+    if (FLIGHT) begin
+      // One closing word, or two when only the last word is missing
+      if (rest != ((common == full.size() - 1) ? 2 : 1)) return 0;
+      for (int i = common; i < got.size(); i++) if (got[i] != CLOSE_WORD) return 0;
+      return 1;
+    end
+    // Ground: filled to the header's length with all ones, and with RS off and
+    // the header whole the CRC place holds the complement of the CRC seen
+    if (got.size() != full.size()) return 0;
+    for (int i = common; i < got.size() - 1; i++) if (got[i] != CLOSE_WORD) return 0;
+    if (!rs && common >= 2) begin
+      int unsigned crc;
+      crc = 0;
+      for (int i = 0; i < got.size() - 1; i++) crc = tb_crc32_word(crc, got[i]);
+      return got[got.size()-1] == ~crc;
+    end
+    return got[got.size()-1] == CLOSE_WORD;
+  endfunction
+
+  // Place a received port packet among the predicted responses. Responses
+  // the abort discarded are skipped, which their sequence numbers show.
+  task automatic port_place(input int unsigned got[$]);
+    bit rs;
+    rs = resp_rs || FLIGHT;
+    foreach (exp_resp[0][index]) begin
+      int unsigned full[$];
+      bit whole;
+      bit cut;
+      response_words(full, exp_resp[0][index], resp_seq_seen[0] + index);
+      whole = got == full;
+      cut = !whole && cut_matches(got, full, rs);
+      if (whole || cut) begin
+        if (cut) begin
+          int common;
+          common = 0;
+          while (got[common] == full[common]) common++;
+          if (common == 1) cuts_header++;
+          else if (common == full.size() - 1) cuts_short_one++;
+          else cuts_middle++;
+        end else if (index != 0) begin
+          cuts_whole++;
+        end
+        if (index != 0 && !abort_since_place && !abort_at_last_place) begin
+          fail("port response lost without an abort");
+        end
+        abort_at_last_place = abort_since_place || port_abort;
+        abort_since_place = port_abort;
+        for (int skip = 0; skip <= index; skip++) void'(exp_resp[0].pop_front());
+        resp_seq_seen[0] += index + 1;
+        return;
+      end
+    end
+    fail($sformatf("port packet of %0d words matches no response, whole or cut", got.size()));
+  endtask
+
+  // Frame port packets as a receiver does: by TLAST on the flight port, by
+  // the header's length on the ground port
+  task automatic port_receive();
+    int total;
+    cpn_hdr_t hdr;
+    if (FLIGHT) begin
+      if (!tp_out_last) return;
+    end else begin
+      if (egress_words[0].size() < 2) return;
+      hdr = {egress_words[0][0], egress_words[0][1]};
+      total = total_words(int'(hdr.length), hdr.rs, int'(hdr.t_minus1) + 1);
+      // A cut in the header leaves the length of word 0 to frame by
+      if (!cpn_hdr_ok(hdr)) begin
+        hdr = {egress_words[0][0], 32'h0};
+        total = total_words(int'(hdr.length), hdr.rs, int'(hdr.t_minus1) + 1);
+      end
+      if (egress_words[0].size() < total) return;
+    end
+    port_place(egress_words[0]);
+    egress_words[0].delete();
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       egress_words[0].delete();
@@ -526,8 +659,14 @@ module tb_pkt;
     end else begin
       if (tp_out_valid && tp_out_ready) begin
         egress_words[0].push_back(tp_out_data);
-        parse_egress(0);
-        if (FLIGHT && tx_last != (egress_words[0].size() == 0)) fail("TLAST misplaced on egress");
+        if (port_cut_mode) begin
+          port_receive();
+        end else begin
+          parse_egress(0);
+          if (FLIGHT && tp_out_last != (egress_words[0].size() == 0)) begin
+            fail("TLAST misplaced on egress");
+          end
+        end
       end
       if (mbx_rsp_valid && mbx_rsp_ready) begin
         egress_words[1].push_back(mbx_rsp_data);
@@ -956,6 +1095,7 @@ module tb_pkt;
     port_gap_pct = 0;
     sink_stall_pct = 0;
     egress_stall_pct = 0;
+    egress_stopped = 1'b0;
     sink_block = '{0, 0, 0};
   endtask
 
@@ -1158,14 +1298,14 @@ module tb_pkt;
     build_packet(words, int'(PKT_STREAM), 40, seq, 0, FLIGHT, 8, FAULT_NONE, payload);
     for (int i = 0; i < 20; i++) port_q.push_back({2'b00, words[i]});
     repeat (100) @(posedge clk);
-    port_abort = 1'b1;
+    #0.5 port_abort = 1'b1;
     repeat (5) @(posedge clk);
     send(1, int'(PKT_REPAIR), 3, model_seq[1], 0);
     for (int i = 0; i < 10; i++) port_q.push_back({2'b00, $urandom()});
     repeat (200) @(posedge clk);
     if (port_q.size() != 0) fail("port words not drained while aborted");
     exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_ABORTED), seq, 0));
-    port_abort = 1'b0;
+    #0.5 port_abort = 1'b0;
     repeat (20) @(posedge clk);
     send(0, int'(PKT_STREAM), 40, seq, 1);
     end_case("port_abort");
@@ -1199,14 +1339,59 @@ module tb_pkt;
     if (waited >= 2000) fail("the cut packet never stalled at the decoder");
 
     // Abort while the decoder still holds the word off
-    port_abort = 1'b1;
+    #0.5 port_abort = 1'b1;
     repeat (200) @(posedge clk);
     if (port_q.size() != 0) fail("port words not drained while aborted");
     exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_ABORTED), seq, 0));
-    port_abort = 1'b0;
+    #0.5 port_abort = 1'b0;
     repeat (20) @(posedge clk);
     send(0, int'(PKT_STREAM), 40, seq, 1, 1, 11);
     end_case("port_abort_stalled_decoder");
+  endtask
+
+  // Aborts while FAIL_LOG responses leave on the port, with mailbox responses
+  // between them. The receiver stalls at random, and for one abort in three
+  // it stops from the abort until a few cycles after the clear.
+  task automatic case_abort_egress(input bit rs, input int t);
+    int lengths[$];
+    string name;
+    name = (rs || FLIGHT) ? "port_abort_egress_rs" : "port_abort_egress_crc";
+    start_case(name);
+    resp_rs = rs;
+    resp_t = 5'(t);
+    egress_stall_pct = 40;
+    port_cut_mode = 1'b1;
+    abort_since_place = 1'b0;
+    abort_at_last_place = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      for (int length = 1; length <= 40; length++) lengths.push_back(length);
+    end
+    lengths.shuffle();
+    fork
+      foreach (lengths[index]) begin
+        send_log(0, lengths[index]);
+        if (index % 4 == 0) send_log(1, lengths[index]);
+      end
+      repeat (150) begin
+        bit stop;
+        repeat ($urandom_range(5, 80)) @(posedge clk);
+        stop = $urandom_range(2) == 0;
+        #0.5 port_abort = 1'b1;
+        egress_stopped = stop;
+        repeat ($urandom_range(1, 40)) @(posedge clk);
+        #0.5 port_abort = 1'b0;
+        repeat ($urandom_range(0, 8)) @(posedge clk);
+        egress_stopped = 1'b0;
+      end
+    join
+    // A last response after every abort shows which ones were discarded
+    send_log(0, 61);
+    end_case(name);
+    $display("  cut in the header %0d, in the middle %0d, one word short %0d; %0d responses after a gap",
+             cuts_header, cuts_middle, cuts_short_one, cuts_whole);
+    port_cut_mode = 1'b0;
+    resp_rs = 1'b0;
+    resp_t = 5'd1;
   endtask
 
   task automatic case_mailbox_limits();
@@ -1493,6 +1678,17 @@ module tb_pkt;
     if (selected("abort_stalled")) begin
       set_defaults();
       case_abort_stalled_decoder();
+    end
+    if (selected("abort_egress")) begin
+      set_defaults();
+      if (!FLIGHT) case_abort_egress(0, 1);
+      case_abort_egress(1, 5);
+      if (cuts_header == 0 || cuts_middle == 0 || cuts_short_one == 0) begin
+        fail("a cut point of the port abort was never reached");
+        $display("FAIL %sport_abort_points", prefix);
+      end else begin
+        $display("PASS %sport_abort_points", prefix);
+      end
     end
     if (selected("mailbox")) begin
       set_defaults();
