@@ -1,0 +1,24 @@
+# limit: 600
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: abc pdr
+cover: smtbmc boolector
+
+[script]
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_axis_master.sv
+read_slang --top axis_master_hold cpn_pkg.sv cpn_axis_master.sv axis_master_hold.sv
+prep -top axis_master_hold
+
+[files]
+dv/formal/strip_concurrent.py
+rtl/common/cpn_pkg.sv
+rtl/port/cpn_axis_master.sv
+dv/formal/axis_master_hold.sv
