@@ -2281,12 +2281,13 @@ whole abort and raising it after the clear. The receiver sees the held word
 and the closing words in each case, in this order, and before any later
 response.
 
-Responses to the port that the response framer starts while ``ABORT`` is set
-are discarded whole, and a response it started while ``ABORT`` was set and
-has not finished when ``ABORT`` is cleared is discarded to its end as well.
-Each of them uses its sequence number (Egress payloads), so the receiver sees
-a gap. Responses that the framer starts after the clear leave whole, after
-the held word and the closing words of the cut response. Setting ``ABORT``
+Every other response to the port is discarded whole when the response
+framer starts it before ``ABORT`` is cleared and its first word has not been
+taken or held when the abort takes effect. That includes a response still in
+progress when ``ABORT`` is cleared, so no response reaches the port without
+its first words. Each discarded response uses its sequence number (Egress
+payloads), so the receiver sees a gap. Responses that the framer starts after that leave
+whole, after the held word and the closing words of the cut response. Setting ``ABORT``
 again while a held word or closing words are still waiting changes nothing
 for them, and the new abort can cut only a response that starts after them.
 
