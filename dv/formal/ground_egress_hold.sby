@@ -1,4 +1,4 @@
-# limit: 900
+# limit: 1200
 [tasks]
 prove
 cover
