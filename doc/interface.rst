@@ -2286,10 +2286,11 @@ framer starts it before ``ABORT`` is cleared and its first word has not been
 taken or held when the abort takes effect. That includes a response still in
 progress when ``ABORT`` is cleared, so no response reaches the port without
 its first words. Each discarded response uses its sequence number (Egress
-payloads), so the receiver sees a gap. Responses that the framer starts after that leave
-whole, after the held word and the closing words of the cut response. Setting ``ABORT``
-again while a held word or closing words are still waiting changes nothing
-for them, and the new abort can cut only a response that starts after them.
+payloads), so the receiver sees a gap. Responses that the framer starts
+after that leave whole, after the held word and the closing words of the cut
+response. Setting ``ABORT`` again while a held word or closing words are
+still waiting changes nothing for them, and the new abort can cut only a
+response that starts after them.
 
 ``rst_n`` clears the held word and the closing words with the rest of the
 response path. The receiver can then see a response with fewer words than
