@@ -113,6 +113,10 @@ void Harness::dpi_start(const std::string& test, uint32_t seed) {
       [this](const Packet& packet) { return apply(packet); },
       [this](const std::string& message) { fail("%s", message.c_str()); });
   link_->set_flight(cfg_.flight());
+  egress_ = std::make_unique<EgressReceiver>(
+      cfg_.flight(), [this](const std::string& message) { fail("%s", message.c_str()); },
+      [this](const RxPacket& packet, uint64_t start) { on_response(packet, start); },
+      [this](const CutResponse& cut) { on_cut(cut); });
   coroutine_ = std::make_unique<Coroutine>();
   coroutine_->stack.resize(COROUTINE_STACK);
   getcontext(&coroutine_->test_context);
@@ -221,16 +225,11 @@ void Harness::measure(const char* name, double value, double requirement) {
 void Harness::end_run() {
   if (finished_) return;
   finished_ = true;
-  if (parser_.bad_headers())
-    fail("%d egress words failed the header check", parser_.bad_headers());
   if (egress_valid_drops_)
     fail("%s %lu times before its word was taken",
          cfg_.flight() ? "m_axis_tvalid fell or m_axis_tdata or m_axis_tlast changed"
                        : "tp_out_valid fell or tp_out_data changed",
          static_cast<unsigned long>(egress_valid_drops_));
-  if (tlast_errors_)
-    fail("m_axis_tlast differed from the end of the response in %lu words",
-         static_cast<unsigned long>(tlast_errors_));
   if (tkeep_errors_)
     fail("m_axis_tkeep was not all ones in %lu words", static_cast<unsigned long>(tkeep_errors_));
   if (tready_follows_valid_)
@@ -276,8 +275,11 @@ void Harness::set_tck_running(bool running) { tap_->set_running(running); }
 void Harness::on_reset_asserted() {
   link_->reset();
   scan_->reset();
-  parser_.reset();
+  egress_->reset();
   response_seq_ = 0;
+  seq_gap_open_ = false;
+  seq_gap_closing_ = false;
+  port_ctrl_pending_ = false;
   in_queue_.clear();
   in_valid_ = false;
   net_owner_mailbox_ = false;
@@ -408,21 +410,38 @@ bool Harness::wait_ingress_idle(uint64_t max_cycles) {
 // Egress
 // ---------------------------------------------------------------------------
 
-void Harness::on_response(const RxPacket& packet) {
-  const Header& header = packet.header;
-  check(packet.crc_good, "response %s has a bad CRC-32", packet.describe().c_str());
-  check(packet.rs_good && packet.rs_corrected == 0, "response %s has RS errors",
-        packet.describe().c_str());
-  check(!header.ack_req, "response %s has ack_req set", packet.describe().c_str());
+// Response numbers run on by one, except where a port abort discarded responses
+void Harness::check_response_seq(uint32_t seq, uint64_t start_cycle, const char* what) {
   if (resync_response_seq_) {
-    if (header.seq != response_seq_)
-      info("response numbers resume at %u after %u", header.seq, response_seq_);
-    response_seq_ = header.seq;
+    if (seq != response_seq_) info("response numbers resume at %u after %u", seq, response_seq_);
+    response_seq_ = seq;
     resync_response_seq_ = false;
   }
-  check(header.seq == response_seq_, "response %s carries response sequence number %u, expected %u",
-        packet.describe().c_str(), header.seq, response_seq_);
-  response_seq_ = (header.seq + 1) & 0xFFFF;
+  const uint32_t ahead = (seq - response_seq_) & 0xFFFF;
+  if (ahead != 0) {
+    check(seq_gap_open_ && ahead < 0x8000,
+          "%s carries response sequence number %u, expected %u%s", what, seq, response_seq_,
+          seq_gap_open_ ? " or a later one" : "");
+    if (seq_gap_open_) response_seq_gap_ += ahead;
+  }
+  response_seq_ = (seq + 1) & 0xFFFF;
+  if (seq_gap_open_ && seq_gap_closing_ && start_cycle > seq_gap_close_cycle_) seq_gap_open_ = false;
+}
+
+void Harness::on_cut(const CutResponse& cut) {
+  info("egress: response %s", cut.describe().c_str());
+  if (cut.header_seen && !cut.corrected) check_response_seq(cut.seq, cut.start_cycle, "cut response");
+}
+
+void Harness::on_response(const RxPacket& packet, uint64_t start_cycle) {
+  const Header& header = packet.header;
+  const bool restored = !egress_->cuts().empty() && egress_->cuts().back().corrected &&
+                        egress_->cuts().back().start_cycle == start_cycle;
+  check(packet.crc_good, "response %s has a bad CRC-32", packet.describe().c_str());
+  check(packet.rs_good && (packet.rs_corrected == 0 || restored), "response %s has RS errors",
+        packet.describe().c_str());
+  check(!header.ack_req, "response %s has ack_req set", packet.describe().c_str());
+  check_response_seq(header.seq, start_cycle, ("response " + packet.describe()).c_str());
   auto coded_as = [&header](bool rs, int t) { return header.rs == rs && (!rs || header.t == t); };
   // Responses started before a CTRL write keep the old coding, so the old coding is
   // accepted until the first response in the new one
@@ -499,12 +518,7 @@ std::optional<std::vector<uint32_t>> Harness::request_status(uint64_t max_cycles
   return packet->payload;
 }
 
-void Harness::forget_responses() {
-  link_->forget_expected();
-  parser_.reset();
-  responses_.clear();
-  resync_response_seq_ = true;
-}
+void Harness::forget_responses() { link_->mark_may_be_lost(); }
 
 void Harness::on_repair_word(std::function<void(int, uint64_t, uint64_t)> hook) {
   repair_hook_ = std::move(hook);
@@ -597,10 +611,22 @@ uint32_t Harness::tap_idcode() {
 RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
   // Follow PORT_CTRL.ABORT ahead of the write, because its effects can show before the
   // result comes back
-  if (write && (address & 0xFFC) == PORT_CTRL_ADDRESS) {
-    bool abort = data & 1;
-    if (abort && !port_abort_) link_->abort_packet();
-    if (!abort && port_abort_) link_->abort_cleared();
+  const bool port_ctrl_write = write && (address & 0xFFC) == PORT_CTRL_ADDRESS;
+  const bool abort = data & 1;
+  const bool abort_moves = port_ctrl_write && abort != port_abort_;
+  if (port_ctrl_write) {
+    if (abort && !port_abort_) {
+      link_->abort_packet();
+      link_->mark_may_be_lost();
+      egress_->abort_set_issued(cycle_);
+      seq_gap_open_ = true;
+      seq_gap_closing_ = false;
+    }
+    if (!abort && port_abort_) {
+      link_->mark_may_be_lost();
+      link_->abort_cleared();
+      egress_->abort_clear_issued(cycle_);
+    }
     port_abort_ = abort;
   }
 
@@ -614,6 +640,12 @@ RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
     transfer.strobe = write ? 0xF : 0x0;
     transfer.prot = static_cast<uint32_t>(random(8));
     ApbResult apb = apb_access(transfer);
+    if (abort_moves) {
+      // The egress side moves in the first cycle after the write
+      port_ctrl_pending_ = true;
+      port_ctrl_pending_abort_ = abort;
+      port_ctrl_effect_cycle_ = apb.end_cycle + 1;
+    }
     result.done = apb.done;
     result.error = apb.error;
     result.data = write ? 0 : apb.data;
@@ -651,7 +683,20 @@ RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
   check(result.zero_bits == 0, "REG_ACCESS result bits 45:35 not zero");
   check(!write || result.data == 0 || !result.done, "REG_ACCESS write result carries data");
   note_register_write(address, data, !write || result.error);
+  // The write has taken effect by the time its result is back
+  if (abort_moves) port_ctrl_written(abort, cycle_);
   return result;
+}
+
+void Harness::port_ctrl_written(bool abort, uint64_t effect_cycle) {
+  port_ctrl_effect_cycle_ = effect_cycle;
+  if (abort) {
+    egress_->abort_in_effect(effect_cycle);
+  } else {
+    egress_->abort_cleared(effect_cycle);
+    seq_gap_closing_ = true;
+    seq_gap_close_cycle_ = effect_cycle;
+  }
 }
 
 // Follow CTRL in the models once a write to it was answered without an error
@@ -909,20 +954,21 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
 
   // Egress transfer
   if (tp_out_valid && cfg_.flight() && out_keep_ != 0xF) ++tkeep_errors_;
-  if (tp_out_valid && out_ready_) {
+  const bool taken = tp_out_valid && out_ready_;
+  out_taken_ = taken;
+  if (taken) {
     ++out_words_;
-    bool ended = parser_.push(tp_out_data, cycle_);
-    if (cfg_.flight() && ended != out_last_) {
-      ++tlast_errors_;
-      if (tlast_errors_ <= 5)
-        info("m_axis_tlast %d on egress word %08x, the response %s there", out_last_, tp_out_data,
-             ended ? "ends" : "does not end");
-    }
-    if (ended) on_response(parser_.last());
+    egress_->take(tp_out_data, cfg_.flight() && out_last_, cycle_);
   }
-  // A word offered and not taken in the cycle before must still be offered, except where
-  // rst_n or PORT_CTRL.ABORT cut the response
-  if (out_valid_prev_ && !port_abort_ &&
+  if (port_ctrl_pending_ && cycle_ == port_ctrl_effect_cycle_) {
+    // The cycle in which a PORT_CTRL write takes effect on the flight egress side
+    port_ctrl_pending_ = false;
+    if (port_ctrl_pending_abort_) egress_->predict(tp_out_valid, taken, tp_out_data, cycle_);
+    port_ctrl_written(port_ctrl_pending_abort_, cycle_);
+  }
+  // A word offered and not taken in the cycle before must still be offered, port abort
+  // included. Only rst_n may withdraw it.
+  if (out_valid_prev_ &&
       (!tp_out_valid || tp_out_data != out_data_prev_ ||
        (cfg_.flight() && out_last_ != out_last_prev_)))
     ++egress_valid_drops_;
@@ -976,7 +1022,7 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
   *rst_n = rst_n_;
   *tp_in_valid = in_valid_;
   *tp_in_data = in_data_;
-  out_ready_ = chance(out_ready_probability_);
+  out_ready_ = out_ready_decide_ ? out_ready_decide_() : chance(out_ready_probability_);
   *tp_out_ready = out_ready_;
   *func_traffic = func_traffic_;
 

@@ -15,6 +15,7 @@
 #include <string>
 #include <vector>
 
+#include "cpn_egress.h"
 #include "cpn_link_model.h"
 #include "cpn_packet.h"
 #include "cpn_scan_model.h"
@@ -206,6 +207,9 @@ class Harness {
   bool wait_ingress_idle(uint64_t max_cycles);
   void set_ingress_valid_probability(double probability) { in_valid_probability_ = probability; }
   void set_egress_ready_probability(double probability) { out_ready_probability_ = probability; }
+  // Egress ready from a test's own receiver, asked once a cycle after the word taken at
+  // this edge was seen; nullptr returns to the random ready
+  void drive_egress_ready(std::function<bool()> decide) { out_ready_decide_ = std::move(decide); }
   uint64_t ingress_words_taken() const { return in_words_taken_; }
   uint64_t ingress_ready_cycles() const { return in_ready_cycles_; }
   const std::vector<TxRecord>& records() const { return records_; }
@@ -222,15 +226,29 @@ class Harness {
   uint64_t egress_words() const { return out_words_; }
   // Takes the next response's sequence number as it comes, after responses were discarded
   void resync_response_seq() { resync_response_seq_ = true; }
-  // While PORT_CTRL.ABORT is set: the responses on their way are discarded by the DUT, so
-  // the model stops expecting them and a partly seen response is dropped
+  // The responses on their way when PORT_CTRL.ABORT was set may be discarded. Writes to
+  // PORT_CTRL already do this, so the call only repeats it.
   void forget_responses();
+  // Egress receiver, which frames responses and follows cut responses
+  EgressReceiver& egress() { return *egress_; }
+  // The receiver holds ready low with a word on offer while an abort takes effect: the
+  // word on offer now is the held word. Used where the exact cycle of the abort is unknown.
+  void predict_held_word() { egress_->predict(out_valid_, false, out_data_prev_, cycle_); }
+  uint32_t out_data() const { return out_data_prev_; }  // egress word on offer before this edge
+  bool out_taken() const { return out_taken_; }          // and taken at this edge
+  // Response sequence numbers seen across aborts: the last one and the gaps
+  uint32_t last_response_seq() const { return (response_seq_ - 1) & 0xFFFF; }
+  uint32_t response_seq_gap() const { return response_seq_gap_; }
+  void clear_response_seq_gap() { response_seq_gap_ = 0; }
+  // Cycle at which the last PORT_CTRL write takes effect on the egress side (flight), or
+  // by which it certainly has (ground)
+  uint64_t port_ctrl_effect_cycle() const { return port_ctrl_effect_cycle_; }
 
   // Flight ports. RS of packets sent without RS (0 picks t at random for each packet),
   // and counts of the stream checks at the master and slave.
   bool flight() const { return cfg_.flight(); }
   void set_flight_rs_t(int t) { flight_t_ = t; }
-  uint64_t egress_tlast_errors() const { return tlast_errors_; }
+  uint64_t egress_tlast_errors() const { return egress_->errors(); }
   uint64_t egress_tkeep_errors() const { return tkeep_errors_; }
   uint64_t ingress_stalled_offers() const { return in_stalled_offers_; }
 
@@ -326,7 +344,10 @@ class Harness {
 
   void yield();
   void on_reset_asserted();
-  void on_response(const RxPacket& packet);
+  void on_response(const RxPacket& packet, uint64_t start_cycle);
+  void on_cut(const CutResponse& cut);
+  void check_response_seq(uint32_t seq, uint64_t start_cycle, const char* what);
+  void port_ctrl_written(bool abort, uint64_t effect_cycle);
   void end_run();
   std::vector<uint32_t> build_words(const TxPacket& packet, TxRecord& record);
   void check_upset();
@@ -390,11 +411,23 @@ class Harness {
   // Egress
   bool out_ready_ = true;
   double out_ready_probability_ = 1.0;
-  PacketParser parser_;
+  std::function<bool()> out_ready_decide_;
+  bool out_taken_ = false;
+  std::unique_ptr<EgressReceiver> egress_;
   std::deque<RxPacket> responses_;
   uint64_t out_words_ = 0;
   uint32_t response_seq_ = 0;
   bool resync_response_seq_ = false;
+  // Sequence numbers may jump forward from the write that sets ABORT until the first
+  // response that starts after the clear has taken effect
+  bool seq_gap_open_ = false;
+  bool seq_gap_closing_ = false;
+  uint64_t seq_gap_close_cycle_ = 0;
+  uint32_t response_seq_gap_ = 0;
+  // Flight: the egress side of a PORT_CTRL write takes effect in a known cycle
+  bool port_ctrl_pending_ = false;
+  bool port_ctrl_pending_abort_ = false;
+  uint64_t port_ctrl_effect_cycle_ = 0;
   bool out_valid_prev_ = false;
   uint32_t out_data_prev_ = 0;
   uint64_t egress_valid_drops_ = 0;
@@ -407,7 +440,6 @@ class Harness {
   bool out_last_ = false;
   uint32_t out_keep_ = 0xF;
   bool out_last_prev_ = false;
-  uint64_t tlast_errors_ = 0;
   uint64_t tkeep_errors_ = 0;
   uint64_t in_stalled_offers_ = 0;
   uint64_t tready_follows_valid_ = 0;

@@ -311,6 +311,47 @@ void LinkModel::packet_done() {
   }
 }
 
+void LinkModel::mark_may_be_lost() {
+  for (auto& want : drops_) want.may_be_lost = true;
+  for (auto& want : ordered_) want.may_be_lost = true;
+}
+
+size_t LinkModel::outstanding() const {
+  size_t count = 0;
+  for (const auto& want : drops_) count += want.may_be_lost ? 0 : 1;
+  for (const auto& want : ordered_) count += want.may_be_lost ? 0 : 1;
+  return count;
+}
+
+// Identity of a response, without its checked contents
+bool LinkModel::same_response(const ExpectedResponse& want, const RxPacket& packet) {
+  const int type = packet.header.type;
+  if (type != want.type) return false;
+  if (type == PKT_ERROR) {
+    ErrorInfo error = decode_error(packet);
+    if (error.cause != static_cast<uint32_t>(want.cause)) return false;
+    return want.cause == CAUSE_HEADER || error.seq == want.seq;
+  }
+  if (type == PKT_ACK) return decode_ack(packet).seq == want.seq;
+  return true;
+}
+
+// Drop the responses that PORT_CTRL.ABORT may have discarded ahead of this one
+void LinkModel::pass_over_lost(std::deque<ExpectedResponse>& queue, const RxPacket& packet) {
+  auto match = std::find_if(queue.begin(), queue.end(), [&packet](const ExpectedResponse& want) {
+    return same_response(want, packet);
+  });
+  if (match == queue.end()) {
+    // Not expected at all: leave the queue for the mismatch report
+    return;
+  }
+  for (auto it = queue.begin(); it != match;) {
+    if (!it->may_be_lost) return;
+    ++it;
+  }
+  queue.erase(queue.begin(), match);
+}
+
 bool LinkModel::on_response(const RxPacket& packet) {
   char text[300];
   const int type = packet.header.type;
@@ -319,6 +360,7 @@ bool LinkModel::on_response(const RxPacket& packet) {
   if (type == PKT_ERROR) {
     ErrorInfo error = decode_error(packet);
     std::deque<ExpectedResponse>& queue = error.cause == CAUSE_REFUSED ? ordered_ : drops_;
+    if (error.cause != CAUSE_HEADER) pass_over_lost(queue, packet);
     auto it = queue.begin();
     if (error.cause == CAUSE_HEADER) {
       while (it != queue.end() && it->cause != CAUSE_HEADER) ++it;
@@ -367,6 +409,7 @@ bool LinkModel::on_response(const RxPacket& packet) {
   }
 
   // ACK and STATUS in acceptance order; those of one CONTROL may come either way round
+  pass_over_lost(ordered_, packet);
   auto it = ordered_.begin();
   if (it != ordered_.end() && it->type != type) {
     auto next = it + 1;

@@ -25,6 +25,7 @@ struct ExpectedResponse {
   uint32_t skipped = 0;
   uint32_t discarded = 0;
   bool check_expected = true;
+  bool may_be_lost = false;  // queued when PORT_CTRL.ABORT was set or cleared
   std::vector<uint32_t> words;  // STATUS words checked exactly (a prefix)
   std::function<std::string(const std::vector<uint32_t>&)> verify;  // further STATUS checks
   std::string what;
@@ -72,12 +73,11 @@ class LinkModel {
   // dropped with cause ABORTED, and its ERROR follows the clear. Returns true if one was.
   bool abort_packet();
   void abort_cleared();
-  // Responses cut by PORT_CTRL.ABORT are no longer expected
-  void forget_expected() {
-    drops_.clear();
-    ordered_.clear();
-  }
-  size_t outstanding() const { return drops_.size() + ordered_.size(); }
+  // Responses queued now may be discarded by PORT_CTRL.ABORT. Those that still arrive keep
+  // their order, and those that do not are passed over by the next response that matches.
+  void mark_may_be_lost();
+  // Responses that must still arrive
+  size_t outstanding() const;
   std::string outstanding_text() const;
   bool in_packet() const { return state_ != State::Hunt || window_.size() > 0; }
   // Application log: type and sequence number of every accepted packet in order
@@ -90,6 +90,8 @@ class LinkModel {
   void packet_done();
   void expect_drop(const Header& header, int cause);
   void header_failed(size_t words);
+  static bool same_response(const ExpectedResponse& want, const RxPacket& packet);
+  void pass_over_lost(std::deque<ExpectedResponse>& queue, const RxPacket& packet);
 
   Applier applier_;
   Reporter reporter_;

@@ -351,6 +351,27 @@ module tb_top;
     assign port_out_data  = tp_out_data;
   end
 
+  // Egress stream handshake of either master. A word on offer stays on offer, unchanged,
+  // until it is taken, through a port abort too. Only rst_n withdraws it.
+  if (CFG.build == BUILD_FLIGHT) begin : g_egress_checks
+    a_egress_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata) &&
+        $stable(m_axis_tlast) && $stable(m_axis_tkeep))
+    else
+      $error("m_axis_tvalid fell or m_axis_tdata, m_axis_tlast or m_axis_tkeep changed before %s",
+             "the word was taken");
+
+    a_egress_keep :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tkeep == 4'hF)
+    else $error("m_axis_tkeep not all ones on a word on offer");
+  end else begin : g_egress_checks
+    a_egress_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tp_out_valid && !tp_out_ready |=> tp_out_valid && $stable(tp_out_data))
+    else $error("tp_out_valid fell or tp_out_data changed before the word was taken");
+  end
+
   // Drive every testbench-owned pin from time zero. Both resets fall at 1 ps, so the
   // asynchronous resets see an edge even where registers start from random values.
   initial begin
