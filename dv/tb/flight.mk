@@ -27,3 +27,7 @@ TOP_TESTS_CFG0 += port_abort_responses:1
 
 # Flight tests in the simulator as well, as TEST:SEED:CFG_SEL
 TOP_TESTS_SIM += smoke:1:8 flight_apb_prot:1:8
+
+# Port abort at the egress port
+TOP_TESTS_CFG8 += abort_before_response:1 abort_mid_response:1 abort_last_word:1 \
+  abort_ready_low:1 abort_ready_low:2

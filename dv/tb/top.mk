@@ -211,3 +211,7 @@ CFG_SEL ?= 0
 
 top-sim: $(TOP_SIM_DEPS)
 	cd $(TOP_BUILD) && $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$(SEED),$(CFG_SEL),+test=$(TEST) +seed=$(SEED))
+
+# Port abort at the egress port
+TOP_TESTS_CFG0 += abort_before_response:1 abort_mid_response:1 abort_last_word:1 \
+  abort_ready_low:1 abort_ready_low:2
