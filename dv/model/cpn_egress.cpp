@@ -68,8 +68,10 @@ void EgressReceiver::abort_set_issued(uint64_t) {
   predicted_ = false;
 }
 
-void EgressReceiver::abort_in_effect(uint64_t) {
-  if (set_issued_) in_effect_ = true;
+void EgressReceiver::abort_in_effect(uint64_t cycle) {
+  if (!set_issued_) return;
+  in_effect_ = true;
+  in_effect_cycle_ = cycle;
 }
 
 void EgressReceiver::abort_clear_issued(uint64_t cycle) {
@@ -127,7 +129,7 @@ void EgressReceiver::check_prediction(bool cut, int sent) {
 
 // Word path
 
-void EgressReceiver::take(uint32_t word, bool last, uint64_t cycle) {
+void EgressReceiver::take(uint32_t word, bool last, uint64_t cycle, uint64_t offered) {
   if (skip_to_last_) {
     if (last) skip_to_last_ = false;
     return;
@@ -147,11 +149,16 @@ void EgressReceiver::take(uint32_t word, bool last, uint64_t cycle) {
     return;
   }
 
+  // A response opens with the first offer of its header word 0, so a header word 0 held
+  // through the abort opened its response before the abort took effect
   if (words_.empty()) {
-    start_cycle_ = cycle;
-    start_in_abort_ = in_effect_ && !clear_issued_;
+    start_cycle_ = offered;
+    start_in_abort_ = in_effect_ && offered > in_effect_cycle_ &&
+                      !(clear_issued_ && offered > clear_issued_cycle_);
   }
   words_.push_back(word);
+  word_cycles_.resize(words_.size());
+  word_cycles_.back() = cycle;
   const int count = static_cast<int>(words_.size());
 
   if (count == 1) {
@@ -185,6 +192,7 @@ void EgressReceiver::take(uint32_t word, bool last, uint64_t cycle) {
         pending_cut_.sent = 1;
         pending_cut_.total = total;
         pending_cut_.closing = 1;
+        pending_cut_.last_sent_cycle = word_cycles_[0];
         closing_left_ = total - 2;
         words_.clear();
         return;
@@ -242,6 +250,7 @@ void EgressReceiver::resync_after_error(bool last) {
   if (words_.size() >= 2) {
     uint32_t keep = words_[1];
     words_.assign(1, keep);
+    word_cycles_.assign(1, word_cycles_[1]);
   } else {
     words_.clear();
   }
@@ -275,6 +284,8 @@ void EgressReceiver::finish_cut(int sent, int closing, bool corrected, uint64_t 
   cut.closing = closing;
   cut.header_seen = sent >= 2;
   cut.corrected = corrected;
+  if (sent >= 1 && sent <= static_cast<int>(word_cycles_.size()))
+    cut.last_sent_cycle = word_cycles_[sent - 1];
   if (cut.header_seen) {
     const uint32_t header[2] = {words_[0], words_[1]};
     cut.seq = decode_header(header).seq;

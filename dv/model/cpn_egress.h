@@ -23,6 +23,7 @@ int response_port_words(uint32_t header_word0);
 struct CutResponse {
   uint64_t start_cycle = 0;
   uint64_t end_cycle = 0;
+  uint64_t last_sent_cycle = 0;  // cycle at which its last word before the closing words was taken
   int sent = 0;          // words of the response before the closing words
   int total = 0;         // port words its header gives
   int closing = 0;       // closing words seen
@@ -45,7 +46,8 @@ class EgressReceiver {
   EgressReceiver(bool flight, Reporter reporter, Deliver deliver, CutHook on_cut);
 
   void reset();  // rst_n: a response partly seen is dropped
-  void take(uint32_t word, bool last, uint64_t cycle);
+  // offered is the cycle in which the word was first offered
+  void take(uint32_t word, bool last, uint64_t cycle, uint64_t offered);
 
   // Abort points, as the register writes go. in_effect is the first cycle by which the
   // abort has certainly taken effect on the egress side.
@@ -81,7 +83,8 @@ class EgressReceiver {
   CutHook on_cut_;
 
   std::vector<uint32_t> words_;
-  uint64_t start_cycle_ = 0;
+  std::vector<uint64_t> word_cycles_;
+  uint64_t start_cycle_ = 0;  // first offer of header word 0
   bool start_in_abort_ = false;
   int closing_left_ = 0;    // ground: closing words still due after a cut after word 0
   CutResponse pending_cut_;
@@ -91,6 +94,7 @@ class EgressReceiver {
   bool allowance_ = false;  // one cut per abort
   bool set_issued_ = false;
   bool in_effect_ = false;
+  uint64_t in_effect_cycle_ = 0;
   bool clear_issued_ = false;
   uint64_t clear_issued_cycle_ = 0;
   Expect expect_ = Expect::None;

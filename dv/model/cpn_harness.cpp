@@ -956,9 +956,10 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
   if (tp_out_valid && cfg_.flight() && out_keep_ != 0xF) ++tkeep_errors_;
   const bool taken = tp_out_valid && out_ready_;
   out_taken_ = taken;
+  if (tp_out_valid && !out_valid_prev_) out_offer_cycle_ = cycle_;
   if (taken) {
     ++out_words_;
-    egress_->take(tp_out_data, cfg_.flight() && out_last_, cycle_);
+    egress_->take(tp_out_data, cfg_.flight() && out_last_, cycle_, out_offer_cycle_);
   }
   if (port_ctrl_pending_ && cycle_ == port_ctrl_effect_cycle_) {
     // The cycle in which a PORT_CTRL write takes effect on the flight egress side

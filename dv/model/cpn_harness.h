@@ -413,6 +413,7 @@ class Harness {
   double out_ready_probability_ = 1.0;
   std::function<bool()> out_ready_decide_;
   bool out_taken_ = false;
+  uint64_t out_offer_cycle_ = 0;  // first cycle in which the word on offer was offered
   std::unique_ptr<EgressReceiver> egress_;
   std::deque<RxPacket> responses_;
   uint64_t out_words_ = 0;

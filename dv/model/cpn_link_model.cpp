@@ -14,6 +14,7 @@ LinkModel::LinkModel(Applier applier, Reporter reporter)
 
 void LinkModel::reset() {
   state_ = State::Hunt;
+  pending_status_.reset();
   framing_bad_ = false;
   header_keep_bad_ = false;
   window_.clear();
@@ -320,7 +321,50 @@ size_t LinkModel::outstanding() const {
   size_t count = 0;
   for (const auto& want : drops_) count += want.may_be_lost ? 0 : 1;
   for (const auto& want : ordered_) count += want.may_be_lost ? 0 : 1;
+  // A STATUS waiting for its ACK stands for one expected STATUS
+  if (pending_status_) {
+    for (const auto& want : ordered_) {
+      if (!want.may_be_lost && want.type == PKT_STATUS) {
+        --count;
+        break;
+      }
+    }
+  }
   return count;
+}
+
+// More than one STATUS expected ahead of the first response that must still arrive, the
+// first of them one that an abort may have discarded
+bool LinkModel::status_ambiguous() const {
+  int candidates = 0;
+  bool first_lost = false;
+  for (const auto& want : ordered_) {
+    if (want.type == PKT_STATUS) {
+      if (candidates == 0) first_lost = want.may_be_lost;
+      ++candidates;
+    }
+    if (!want.may_be_lost) break;
+  }
+  return first_lost && candidates > 1;
+}
+
+// Match the waiting STATUS: to the STATUS of the CONTROL whose ACK came next, where that is
+// still expected, or else to the first STATUS expected
+bool LinkModel::resolve_status(std::optional<uint32_t> ack_seq) {
+  RxPacket status = *pending_status_;
+  pending_status_.reset();
+  if (ack_seq) {
+    auto it = ordered_.begin();
+    while (it != ordered_.end() && !(it->type == PKT_STATUS && it->seq == *ack_seq)) {
+      if (!it->may_be_lost) {
+        it = ordered_.end();
+        break;
+      }
+      ++it;
+    }
+    if (it != ordered_.end()) ordered_.erase(ordered_.begin(), it);
+  }
+  return match_ordered(status);
 }
 
 // Identity of a response, without its checked contents
@@ -360,6 +404,7 @@ bool LinkModel::on_response(const RxPacket& packet) {
   if (type == PKT_ERROR) {
     ErrorInfo error = decode_error(packet);
     std::deque<ExpectedResponse>& queue = error.cause == CAUSE_REFUSED ? ordered_ : drops_;
+    if (error.cause == CAUSE_REFUSED && pending_status_) resolve_status(std::nullopt);
     if (error.cause != CAUSE_HEADER) pass_over_lost(queue, packet);
     auto it = queue.begin();
     if (error.cause == CAUSE_HEADER) {
@@ -408,6 +453,23 @@ bool LinkModel::on_response(const RxPacket& packet) {
     return match;
   }
 
+  if (type == PKT_STATUS) {
+    bool match = true;
+    if (pending_status_) match = resolve_status(std::nullopt);
+    if (status_ambiguous()) {
+      pending_status_ = packet;
+      return match;
+    }
+    return match_ordered(packet) && match;
+  }
+  bool match = true;
+  if (pending_status_) match = resolve_status(decode_ack(packet).seq);
+  return match_ordered(packet) && match;
+}
+
+bool LinkModel::match_ordered(const RxPacket& packet) {
+  char text[300];
+  const int type = packet.header.type;
   // ACK and STATUS in acceptance order; those of one CONTROL may come either way round
   pass_over_lost(ordered_, packet);
   auto it = ordered_.begin();

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -92,6 +93,9 @@ class LinkModel {
   void header_failed(size_t words);
   static bool same_response(const ExpectedResponse& want, const RxPacket& packet);
   void pass_over_lost(std::deque<ExpectedResponse>& queue, const RxPacket& packet);
+  bool status_ambiguous() const;
+  bool resolve_status(std::optional<uint32_t> ack_seq);
+  bool match_ordered(const RxPacket& packet);
 
   Applier applier_;
   Reporter reporter_;
@@ -118,6 +122,9 @@ class LinkModel {
   uint32_t cause_counts_[16] = {};
   std::deque<ExpectedResponse> drops_;
   std::deque<ExpectedResponse> ordered_;
+  // A STATUS carries no sequence number. Where it could stand for the STATUS of more than
+  // one CONTROL that an abort may have discarded, it waits for the ACK that follows it.
+  std::optional<RxPacket> pending_status_;
   std::vector<std::pair<int, uint32_t>> accepted_log_;
 };
 

@@ -191,28 +191,32 @@ struct HoldRound {
   bool live_at_effect = false;  // ready high when the abort takes effect
   bool mailbox = false;
   int t = 0;
+  int acks = 3;
+  int pass = 1;  // whole responses before the held one
 };
 
 struct Tally {
   int cuts = 0;
   int whole = 0;
   int nothing = 0;
+  int taken_past_hold = 0;  // cuts after words the receiver took once released
 };
 
-// Three ACKs on their way. The receiver takes the first whole, holds one word of the
-// second and the abort takes effect. The third is discarded behind the held word.
+// ACKs on their way. The receiver takes the first whole, holds one word of the second and
+// the abort takes effect. The rest are discarded behind the held word.
 void hold_round(Harness& h, const HoldRound& round, uint32_t& mailbox_seq, int effect_delay,
                 Tally& tally) {
   set_coding(h, round.t);
-  auto state = start_hold(h, 1, round.hold);
-  const int acks = 3;
+  h.wait_until([&h] { return !h.egress().open() && !h.out_valid(); }, 20000, "an idle port");
+  const uint32_t base_seq = h.last_response_seq();
+  auto state = start_hold(h, round.pass, round.hold);
+  const int acks = round.acks;
   for (int i = 0; i < acks; ++i) h.sender().queue(control(0, true));
   h.sender().flush(100000);
   if (!h.wait_until([state] { return state->holding; }, 50000, "the receiver to hold its word")) {
     h.drive_egress_ready(nullptr);
     return;
   }
-  const uint32_t first_seq = h.last_response_seq();
   const int position = state->held_position;
   const int total = state->held_total;
   const size_t cuts_before = h.egress().cuts().size();
@@ -221,13 +225,16 @@ void hold_round(Harness& h, const HoldRound& round, uint32_t& mailbox_seq, int e
          hold_name(round.hold), round.t, receiver_name(round.mode),
          round.live_at_effect ? ", ready high at the abort" : "");
 
-  // Set ABORT. With the receiver live at the abort, ready rises a few cycles before the
-  // abort takes effect, so a few more words may be taken first.
+  // Set ABORT. With the receiver live at the abort, ready rises some cycles before the
+  // abort takes effect, so more words are taken first. Where the cycle of the abort is
+  // known from the TAP timing only, the lead is longer, so the cut shows that cycle.
   align_tck(h);
   const uint64_t issued = h.cycle();
+  const uint64_t effect = issued + effect_delay;
   if (round.live_at_effect)
-    state->release_cycle = issued + effect_delay - 1 - h.random(3);
+    state->release_cycle = effect - 1 - (h.flight() ? h.random(8) : 10 + h.random(100));
   h.reg_write(REG_PORT_CTRL, 1);
+  const uint64_t set_effect = h.flight() ? h.port_ctrl_effect_cycle() : effect;
   if (!round.live_at_effect && !h.flight()) h.predict_held_word();
 
   // Receiver during the abort
@@ -266,6 +273,19 @@ void hold_round(Harness& h, const HoldRound& round, uint32_t& mailbox_seq, int e
               new_cuts, static_cast<unsigned long>(h.egress().whole_count() - whole_before));
     }
   }
+  if (new_cuts > 0 && h.egress().cuts().back().sent > position + 1) {
+    // The last word before the closing words was taken in the cycle of the abort, unless
+    // the port had no word on offer then
+    ++tally.taken_past_hold;
+    const CutResponse& cut = h.egress().cuts().back();
+    const uint64_t expected = set_effect;
+    h.info("last word before the cut taken at cycle %lu, the abort takes effect at %lu",
+           static_cast<unsigned long>(cut.last_sent_cycle), static_cast<unsigned long>(expected));
+    h.check(cut.last_sent_cycle <= expected + 1 && cut.last_sent_cycle + 2 >= expected,
+            "the live receiver took its last word before the cut at cycle %lu, the abort takes "
+            "effect at cycle %lu",
+            static_cast<unsigned long>(cut.last_sent_cycle), static_cast<unsigned long>(expected));
+  }
   if (new_cuts > 0)
     ++tally.cuts;
   else if (h.egress().whole_count() > whole_before)
@@ -273,7 +293,7 @@ void hold_round(Harness& h, const HoldRound& round, uint32_t& mailbox_seq, int e
   else
     ++tally.nothing;
 
-  check_fresh_responses(h, first_seq + acks);
+  check_fresh_responses(h, base_seq + acks + 1);
 }
 
 // Patterns of one frame with a capture gap each, so the network stays busy for thousands
@@ -361,13 +381,16 @@ CPN_TEST(abort_mid_response) {
     HoldRound spec;
     spec.hold = Hold::Second;
     spec.live_at_effect = true;
-    spec.t = h.flight() ? 16 : (i % 2 ? 16 : 0);
+    spec.t = 16;
+    spec.acks = h.flight() ? 3 : 12;
     h.info("round %d", round++);
     hold_round(h, spec, mailbox_seq, delay, live);
   }
-  h.info("receiver live at the abort: %d cut, %d whole, %d with nothing open", live.cuts,
-         live.whole, live.nothing);
-  h.check(live.cuts > 0, "no abort with the receiver live cut a response in its middle");
+  h.info("receiver live at the abort: %d cut (%d after words taken live), %d whole, %d with "
+         "nothing open",
+         live.cuts, live.taken_past_hold, live.whole, live.nothing);
+  h.check(live.taken_past_hold > 0,
+          "no abort took effect while the receiver was taking the words of a response");
 }
 
 // ABORT set while the receiver holds the last word of a response: that response arrives
