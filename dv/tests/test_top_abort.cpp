@@ -128,6 +128,8 @@ void align_tck(Harness& h) {
 // (Egress under abort). The flight figure follows from the APB timing alone.
 int write_effect_delay(Harness& h) {
   if (h.flight()) return 4;
+  // Select REG_ACCESS first, so that the timed write shifts no instruction
+  h.reg_read(REG_ID);
   TxPacket bad = control(0, true);
   bad.flip_body_bits = {static_cast<int>(h.random(64))};
   h.sender().queue(bad);
