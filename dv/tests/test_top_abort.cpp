@@ -300,10 +300,9 @@ void hold_round(Harness& h, const HoldRound& round, uint32_t& mailbox_seq, int e
 
 // Patterns of one frame with a capture gap each, so the network stays busy for thousands
 // of cycles while the port is idle
-void busy_network(Harness& h, ScanSession& scan, int patterns) {
+void busy_network(ScanSession& scan, int patterns) {
   scan.add_patterns(patterns, 0.0, 0.0);
   scan.send_stream(MAX_PAYLOAD_WORDS);
-  (void)h;
 }
 
 }  // namespace
@@ -326,7 +325,7 @@ CPN_TEST(abort_before_response) {
     h.wait_until([&h] { return !h.egress().open() && !h.out_valid(); }, 20000, "an idle port");
     const uint32_t last_seq = h.last_response_seq();
 
-    busy_network(h, scan, 300);
+    busy_network(scan, 300);
     for (int i = 0; i < acks; ++i) h.sender().queue(control(0, true));
     h.sender().flush(100000);
 
