@@ -634,8 +634,9 @@ CPN_TEST(flight_fault_mix) {
 }
 
 // PORT_CTRL.ABORT with a response on offer and a sender stopped in a packet: the master
-// drops TVALID from the first cycle after the write, the slave takes every word from the
-// second, and both streams resume whole after the clear
+// sends the held word and the closing words of the cut response and then nothing until the
+// clear, the slave takes every word from the second cycle after the write, and both
+// streams resume whole after the clear
 CPN_TEST(port_abort_responses) {
   ScanSession scan(h);
   setup_network(scan, 8, true);
@@ -661,11 +662,12 @@ CPN_TEST(port_abort_responses) {
     h.wait_until([&] { return h.out_valid(); }, 10000, "a response on offer");
 
     // Count the cycles after the write in which each port still moved
-    uint64_t after = 0, valid_late = 0, ready_late = 0;
+    uint64_t after = 0, valid_late = 0, ready_late = 0, quiet = 0;
     bool watching = false;
     h.on_cycle([&] {
       if (!watching) return;
       ++after;
+      quiet = h.out_valid() ? 0 : quiet + 1;
       if (h.out_valid()) ++valid_late;
       if (after >= 2 && !h.in_ready()) ++ready_late;
     });
@@ -675,9 +677,14 @@ CPN_TEST(port_abort_responses) {
     h.set_egress_ready_probability(0.5);
     h.send_words(std::vector<uint32_t>(20 + h.random(30), 0xC5C5C5C5u));
     h.wait_ingress_idle(20000);
+
+    // The held word and the closing words leave first, then no response starts until the
+    // clear; the egress receiver of the model checks each of those words
+    h.wait_until([&] { return quiet >= 200; }, 40000, "the held word and the closing words");
+    valid_late = 0;
     h.cycles(300);
     watching = false;
-    h.check(valid_late == 0, "m_axis_tvalid high in %lu cycles after the ABORT write",
+    h.check(valid_late == 0, "m_axis_tvalid high in %lu cycles once the cut response closed",
             static_cast<unsigned long>(valid_late));
     h.check(ready_late == 0, "s_axis_tready low in %lu cycles from the second after the write",
             static_cast<unsigned long>(ready_late));
