@@ -113,7 +113,7 @@ def sby_tasks(path, out):
     return tasks
 
 
-def mutant_tasks(table, out):
+def mutant_tasks(table, out, notes):
     """One equivalence proof task for each row of the mutant proof list"""
     tasks = []
     with open(table) as handle:
@@ -122,8 +122,8 @@ def mutant_tasks(table, out):
             work = os.path.join(out, "mutant")
             log = os.path.join(work, f"{row['id']}.log")
             if not row.get("limit", "").strip():
-                print(f"Not run: {name}, listed without a limit, so its waiver in "
-                      "dv/mutants/mutants.csv stands", flush=True)
+                notes.append((name, f"Not run: {name}, listed without a limit, so its waiver in "
+                              "dv/mutants/mutants.csv stands"))
                 continue
             if not row["limit"].strip().isdigit():
                 tasks.append(Task(name, None, 0, work, log, "limit is not a number"))
@@ -201,12 +201,16 @@ def main():
     tasks = []
     for path in sorted(glob.glob(os.path.join(args.jobs_dir, "*.sby"))):
         tasks += sby_tasks(path, args.out)
+    notes = []
     if os.path.exists(args.mutants):
-        tasks += mutant_tasks(args.mutants, args.out)
-    if args.only:
-        wanted = args.only.split()
+        tasks += mutant_tasks(args.mutants, args.out, notes)
+    wanted = args.only.split()
+    if wanted:
         tasks = [task for task in tasks
                  if task.name in wanted or task.name.split(".")[0] in wanted]
+    for name, note in notes:
+        if not wanted or name in wanted:
+            print(note, flush=True)
     if not tasks:
         print("FAIL formal: no proof to run", flush=True)
         print("0 passed, 1 failed", flush=True)

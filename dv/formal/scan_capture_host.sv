@@ -1,0 +1,150 @@
+// Shift and capture of one node and its scan host
+
+module scan_capture_host
+  import cpn_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input cpn_net_bus_t                     bus_in,
+    input logic                             sticky_clear,
+    input cpn_log_req_t                     log_req,
+    input logic          [MAX_CHANNELS-1:0] scan_out
+);
+
+  // Host 1 of two on an 8-bit bus, two channels, one log entry
+  localparam cpn_cfg_t CFG = '{
+      build: BUILD_GROUND,
+      num_nodes: 2,
+      bus_width: 8,
+      channels: 2,
+      log_depth: 1,
+      num_macros: CPN_CFG_DEFAULT.num_macros,
+      geom: CPN_CFG_DEFAULT.geom,
+      macro_type: CPN_CFG_DEFAULT.macro_type,
+      idcode: CPN_CFG_DEFAULT.idcode
+  };
+  localparam int unsigned INDEX = 1;
+
+  cpn_net_bus_t                         bus_out;
+  cpn_node_cfg_t                        cfg;
+  logic                                 cfg_disagree;
+  logic                                 sticky_fail;
+  logic          [MAX_CHANNELS-1:0]     scan_in;
+  logic                                 scan_shift;
+  logic                                 scan_capture;
+  logic          [MAX_CHANNELS-1:0]     scan_ce;
+  logic          [      WORD_W-1:0]     log_word;
+  logic          [             1:0][4:0] log_count;
+
+  logic                                 started = 1'b0;
+  logic          [               4:0]   gap_left;
+  cpn_net_marker_t                      marker;
+  logic                                 shifted;
+  logic                                 captured;
+  logic                                 capture_q;
+  logic                                 aborted;
+  logic                                 long_window;
+  logic          [               3:0]   since_window;
+  logic                                 ever_captured = 1'b0;
+  logic                                 reset_seen = 1'b0;
+
+  cpn_node #(
+      .INDEX(INDEX)
+  ) u_node (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bus_in      (bus_in),
+      .bus_out     (bus_out),
+      .cfg         (cfg),
+      .cfg_disagree(cfg_disagree)
+  );
+
+  cpn_scan_host #(
+      .CFG  (CFG),
+      .INDEX(INDEX)
+  ) u_host (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bus         (bus_out),
+      .cfg         (cfg),
+      .sticky_clear(sticky_clear),
+      .sticky_fail (sticky_fail),
+      .scan_in     (scan_in),
+      .scan_shift  (scan_shift),
+      .scan_capture(scan_capture),
+      .scan_ce     (scan_ce),
+      .scan_out    (scan_out),
+      .log_req     (log_req),
+      .log_word    (log_word),
+      .log_count   (log_count)
+  );
+
+  // Start in reset; rst_n may fall again at any cycle
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // The root sends nothing for C + K cycles after a capture marker, where C is
+  // this node's window under the configuration in force, and for K after an
+  // abort marker. Its real gap, max C + K over the active hosts, is no shorter.
+  assign marker = cpn_net_marker_t'(bus_in.payload[$bits(cpn_net_marker_t)-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_left <= '0;
+    end else if (bus_in.kind == NET_MARKER) begin
+      if (marker.pattern_abort || !cfg.active) gap_left <= 5'(CAPTURE_MARGIN);
+      else gap_left <= 5'(cfg.capture_minus1) + 5'd1 + 5'(CAPTURE_MARGIN);
+    end else if (gap_left != '0) begin
+      gap_left <= gap_left - 5'd1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && gap_left != '0) assume (bus_in.kind == NET_IDLE);
+  end
+
+  // Never shift while the capture window is open
+  always_comb begin
+    if (rst_n) assert (!(scan_shift && scan_capture));
+  end
+
+  // Record what the run reached, for the cover task
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shifted <= 1'b0;
+      captured <= 1'b0;
+      capture_q <= 1'b0;
+      aborted <= 1'b0;
+      long_window <= 1'b0;
+      since_window <= '1;
+    end else begin
+      if (scan_capture) since_window <= '0;
+      else if (since_window != '1) since_window <= since_window + 4'd1;
+      capture_q <= scan_capture;
+      if (scan_shift) shifted <= 1'b1;
+      if (scan_capture) captured <= 1'b1;
+      if (bus_in.kind == NET_MARKER && marker.pattern_abort && shifted) aborted <= 1'b1;
+      if (scan_capture && cfg.capture_minus1 == 4'd15) long_window <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_capture) ever_captured <= 1'b1;
+    if (started && !rst_n && ever_captured) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (shifted && scan_capture && !capture_q);
+      cover (captured && scan_shift);
+      cover (since_window <= 4'd6 && scan_shift);
+      cover (aborted && scan_shift);
+      cover (long_window && !scan_capture && scan_shift);
+      cover (reset_seen && shifted && scan_capture);
+    end
+  end
+
+endmodule
