@@ -10,3 +10,7 @@ FORMAL_ONLY ?=
 formal: | $(LOGS)
 	python3 dv/formal/run_formal.py --jobs $(JOBS) --out $(FORMAL_OUT) \
 	  $(if $(strip $(FORMAL_ONLY)),--only "$(FORMAL_ONLY)") 2>&1 | tee $(LOGS)/formal.log
+
+# Top-level tests that exercise the concurrent versions of the proved
+# properties in the simulator, in the ground and flight builds
+TOP_TESTS_SIM += scan_config_r5:1:0 scan_config_r5:1:8 pkt_crc_fail:1:0 pkt_crc_fail:1:8

@@ -135,6 +135,23 @@ def mutant_tasks(table, out, notes):
     return tasks
 
 
+def wait_child(proc, limit):
+    """Wait for a task and every process it waited for; return the exit code and
+    CPU seconds, or None for the code when it ran past its limit"""
+    deadline = time.time() + limit
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid == proc.pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, status, usage = os.wait4(proc.pid, 0)
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.5)
+
+
 def run_task(task, jobs):
     """Run one task under the job server; kill its whole group at the limit"""
     token = jobs.acquire()
@@ -148,16 +165,13 @@ def run_task(task, jobs):
                 proc = subprocess.Popen(task.command, stdout=log, stderr=subprocess.STDOUT,
                                         start_new_session=True)
             except OSError as error:
-                return f"cannot start: {error}", time.time() - start
-            try:
-                code = proc.wait(timeout=task.limit)
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                return f"ran past its limit of {task.limit} s", time.time() - start
+                return f"cannot start: {error}", time.time() - start, 0.0
+            code, cpu = wait_child(proc, task.limit)
+            if code is None:
+                return f"ran past its limit of {task.limit} s", time.time() - start, cpu
     finally:
         jobs.release(token)
-    return verdict(task, code), time.time() - start
+    return verdict(task, code), time.time() - start, cpu
 
 
 def verdict(task, code):
@@ -230,17 +244,18 @@ def main():
                     return
                 task = queue.pop(0)
             if task.error:
-                reason, seconds = task.error, 0.0
+                reason, seconds, cpu = task.error, 0.0, 0.0
             else:
                 print(f"Starting {task.name} (limit {task.limit} s)", flush=True)
-                reason, seconds = run_task(task, jobs)
+                reason, seconds, cpu = run_task(task, jobs)
             with lock:
-                results.append((task, reason, seconds))
+                results.append((task, reason, seconds, cpu))
                 if reason is None:
-                    print(f"PASS {task.name} in {seconds:.0f} s of {task.limit} s", flush=True)
+                    print(f"PASS {task.name} in {seconds:.0f} s of {task.limit} s, "
+                          f"{cpu:.0f} CPU s", flush=True)
                 else:
-                    print(f"FAIL {task.name}: {reason}, {seconds:.0f} s, log {task.log}",
-                          flush=True)
+                    print(f"FAIL {task.name}: {reason}, {seconds:.0f} s, {cpu:.0f} CPU s, "
+                          f"log {task.log}", flush=True)
 
     start = time.time()
     threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
@@ -250,11 +265,13 @@ def main():
         thread.join()
     jobs.close()
 
-    passed = sum(1 for _, reason, _ in results if reason is None)
+    passed = sum(1 for _, reason, _, _ in results if reason is None)
     failed = len(results) - passed
-    print(f"Formal run took {time.time() - start:.0f} s")
-    for task, reason, seconds in sorted(results, key=lambda item: item[0].name):
-        print(f"  {seconds:6.0f} s  {task.name}  {'PASS' if reason is None else 'FAIL'}")
+    total_cpu = sum(cpu for _, _, _, cpu in results)
+    print(f"Formal run took {time.time() - start:.0f} s and {total_cpu:.0f} CPU s")
+    for task, reason, seconds, cpu in sorted(results, key=lambda item: item[0].name):
+        print(f"  {seconds:6.0f} s {cpu:6.0f} CPU s  {task.name}  "
+              f"{'PASS' if reason is None else 'FAIL'}")
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
 

@@ -1,0 +1,27 @@
+# limit: 300
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_fifo.sv cpn_ram_1r1w.sv cpn_pkt_buf.sv
+read_slang --top pkt_rollback cpn_pkg.sv cpn_fifo.sv cpn_ram_1r1w.sv cpn_pkt_buf.sv pkt_rollback.sv
+prep -top pkt_rollback
+memory_map
+
+[files]
+dv/formal/strip_concurrent.py
+rtl/common/cpn_pkg.sv
+rtl/common/cpn_fifo.sv
+rtl/common/cpn_ram_1r1w.sv
+rtl/framer/cpn_pkt_buf.sv
+dv/formal/pkt_rollback.sv
