@@ -66,7 +66,8 @@ Properties
 Run times are the wall-clock and CPU times that the runner printed for one
 run of ``make formal JOBS=2``, on a shared 8-core machine that other jobs
 kept at a load of about 18. That run took 124 s of wall-clock time and
-177 CPU seconds for all nine tasks. Sizes are the harness's. In the table, F is the
+177 CPU seconds for all nine tasks. The packet buffer's proof was extended
+afterwards and timed on its own. Sizes are the harness's. In the table, F is the
 frame length, P the frames per pattern, L a host's longest chain, w its
 active channels and C its capture window, as in the specification's Scan
 network section.
@@ -100,12 +101,13 @@ network section.
        model on every shift.
      - ``scan_config_r5`` (configurations 0 and 8)
    * - No word of a packet that is rolled back ever leaves the packet buffer,
-       so no consumer sees it
+       so no consumer sees it. A word of a clean packet leaves at most once,
+       only after its commit, with its value, packet ends and descriptor
      - ``pkt_rollback``: ``cpn_pkt_buf``
      - 2 words, 2 descriptors, packets of 0 to 15 words, reset at any cycle
      - unbounded
      - abc pdr
-     - 13 s, 10 CPU s; cover 4 s
+     - 92 s, 80 CPU s; cover 4 s
      - pass
      - ``dv/tb/bind/pkt_buf_props.sv``: ``pkt_rollback_drops_words``,
        ``pkt_read_committed_only``, ``pkt_verdict_alone``
@@ -163,11 +165,12 @@ stands for any data because the network moves payload bits without reading
 them, and it also catches a bit that is duplicated or lands on a host that
 does not own it.
 
-The packet buffer proof checks that no word of a bad packet leaves. It marks
-every word of a bad packet in one data bit and decides the verdict at the
-packet's first word, which the buffer cannot see. The order and the content
-of clean packets are not proved, because a proof that tracked them did not
-finish within the time limit. The decision to roll back (a CRC failure or an
+The packet buffer proof marks every word of a bad packet in one data bit,
+and one word of a clean packet, chosen by the solver, in another. It decides
+the verdict at the packet's first word, which the buffer cannot see. It does
+not prove that every clean word leaves in the end, nor the order of two
+clean words, because a proof that tracked two words did not finish within
+the time limit. The decision to roll back (a CRC failure or an
 uncorrectable codeword in ``cpn_verdict``) is not part of the proof and is
 covered by the top-level tests named in the table.
 
