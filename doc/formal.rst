@@ -65,9 +65,9 @@ Properties
 
 Run times are the wall-clock and CPU times that the runner printed for one
 run of ``make formal JOBS=2``, on a shared 8-core machine that other jobs
-kept at a load of about 18. That run took 124 s of wall-clock time and
-177 CPU seconds for all nine tasks. The packet buffer's proof was extended
-afterwards and timed on its own. Sizes are the harness's. In the table, F is the
+kept at a load of 14 to 19. That run took 230 s of wall-clock time and
+320 CPU seconds for all nine tasks. The PDR runs vary from run to run (M17
+took 44 CPU seconds in an earlier run). Sizes are the harness's. In the table, F is the
 frame length, P the frames per pattern, L a host's longest chain, w its
 active channels and C its capture window, as in the specification's Scan
 network section.
@@ -94,7 +94,7 @@ network section.
        F of 8 to 12, any slot offsets, C = 1, first two patterns
      - 36 cycles (bmc)
      - abc bmc3
-     - 40 s, 31 CPU s; cover 36 s
+     - 47 s, 34 CPU s; cover 36 s
      - pass
      - ``dv/tb/bind/scan_host_props.sv``: ``scan_shift_channels``,
        ``scan_shift_count``. The bit values are checked by the testbench's
@@ -107,7 +107,7 @@ network section.
      - 2 words, 2 descriptors, packets of 0 to 15 words, reset at any cycle
      - unbounded
      - abc pdr
-     - 92 s, 80 CPU s; cover 4 s
+     - 131 s, 92 CPU s; cover 5 s
      - pass
      - ``dv/tb/bind/pkt_buf_props.sv``: ``pkt_rollback_drops_words``,
        ``pkt_read_committed_only``, ``pkt_verdict_alone``
@@ -120,7 +120,7 @@ network section.
        cycle
      - unbounded
      - abc pdr
-     - 7 s, 5 CPU s; cover 8 s
+     - 5 s, 3 CPU s; cover 9 s
      - pass
      - ``dv/tb/bind/scan_host_props.sv``: ``scan_no_shift_in_capture``,
        ``scan_capture_length``, and the host's own assertion
@@ -133,7 +133,7 @@ network section.
        aborts and resets
      - 24 cycles (bmc)
      - abc bmc3
-     - 40 s, 27 CPU s; cover 37 s
+     - 38 s, 26 CPU s; cover 37 s
      - pass
      - ``dv/tb/bind/node_gap_props.sv``: ``node_marker_gap``
      - ``scan_config_r5`` (configurations 0 and 8)
@@ -142,7 +142,7 @@ network section.
      - the module's default sizes
      - unbounded
      - abc pdr
-     - 52 s, 44 CPU s
+     - 146 s, 101 CPU s
      - pass
      - none (an equivalence)
      - none
