@@ -65,12 +65,12 @@ Properties
 
 Run times are the wall-clock and CPU times that the runner printed for one
 run of ``make formal JOBS=2``, on a shared 8-core machine that other jobs
-kept at a load of 14 to 19. That run took 230 s of wall-clock time and
-320 CPU seconds for all nine tasks. The PDR runs vary from run to run (M17
-took 44 CPU seconds in an earlier run). Sizes are the harness's. In the table, F is the
-frame length, P the frames per pattern, L a host's longest chain, w its
-active channels and C its capture window, as in the specification's Scan
-network section.
+kept at a load of 14 to 19. That run took 230 s of wall-clock time and 320
+CPU seconds for all nine tasks. PDR run times vary from run to run (M17 took
+44 CPU seconds in an earlier run). Sizes are the harness's. In the table, F
+is the frame length, P the frames per pattern, L a host's longest chain, w
+its active channels and C its capture window, as in the specification's
+Scan network section.
 
 .. list-table::
    :header-rows: 1
