@@ -1,0 +1,29 @@
+# limit: 300
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 40
+multiclock on
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_async_fifo.sv cpn_sync_bit.sv cpn_rst_sync.sv
+read_slang cpn_pkg.sv cpn_sync_bit.sv cpn_rst_sync.sv cpn_async_fifo.sv async_fifo.sv --top async_fifo
+
+prep -top async_fifo
+formalff -clk2ff w:step %co:+[CLK] t:$dff %i
+
+[files]
+dv/formal/strip_concurrent.py
+rtl/common/cpn_pkg.sv
+rtl/common/cpn_sync_bit.sv
+rtl/common/cpn_rst_sync.sv
+rtl/regs/cpn_async_fifo.sv
+dv/formal/async_fifo.sv

@@ -1,0 +1,140 @@
+// Gray-coded asynchronous FIFO on two unrelated clocks
+
+module async_fifo
+  import cpn_pkg::*;
+#(
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = $clog2(DEPTH) + 1,
+    localparam int unsigned DATA_W = PTR_W + 1
+) (
+    (* gclk *) input logic step,
+    input logic wr_clk,
+    input logic rd_clk,
+    input logic wr_rst_n,
+    input logic rd_rst_n,
+    input logic wr_valid,
+    input logic rd_ready
+);
+
+  typedef logic [DATA_W-1:0] data_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  logic  wr_ready;
+  logic  rd_valid;
+  data_t rd_data;
+  logic  wr_in_reset;
+  logic  rd_in_reset;
+  data_t wr_count;
+  data_t rd_count;
+
+  // Write the running count of accepted words, so order, loss and
+  // duplication all show up as a wrong word at the read side
+  cpn_async_fifo #(
+      .T(data_t),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .wr_clk(wr_clk),
+      .wr_rst_n(wr_rst_n),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr_data(wr_count),
+      .rd_clk(rd_clk),
+      .rd_rst_n(rd_rst_n),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_data(rd_data),
+      .wr_in_reset(wr_in_reset),
+      .rd_in_reset(rd_in_reset)
+  );
+
+  // Count words in and out, both cleared by either reset like the pointers
+  logic fifo_rst_n;
+
+  assign fifo_rst_n = wr_rst_n && rd_rst_n;
+
+  always_ff @(posedge wr_clk or negedge fifo_rst_n) begin
+    if (!fifo_rst_n) wr_count <= '0;
+    else if (wr_valid && wr_ready) wr_count <= wr_count + 1'b1;
+  end
+
+  always_ff @(posedge rd_clk or negedge fifo_rst_n) begin
+    if (!fifo_rst_n) rd_count <= '0;
+    else if (rd_valid && rd_ready) rd_count <= rd_count + 1'b1;
+  end
+
+  // Start from both resets asserted, as at power-up
+  logic started = 1'b0;
+
+  always_ff @(posedge step) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!wr_rst_n && !rd_rst_n);
+  end
+
+  // Pointers one step ago
+  ptr_t wr_gray_before;
+  ptr_t rd_gray_before;
+  logic reset_before;
+
+  always_ff @(posedge step) begin
+    wr_gray_before <= u_fifo.wr_gray;
+    rd_gray_before <= u_fifo.rd_gray;
+    reset_before   <= !fifo_rst_n;
+  end
+
+  ptr_t occupancy;
+
+  assign occupancy = u_fifo.wr_bin - u_fifo.rd_bin;
+
+  // Check order, bounds and the Gray code
+  always_comb begin
+    if (started) begin
+      // a word leaves only once, and in the order it came
+      if (rd_valid) assert (rd_data == rd_count);
+      // no overflow, and no read past the write pointer
+      assert (occupancy <= ptr_t'(DEPTH));
+      if (rd_valid) assert (occupancy != '0);
+      if (wr_ready) assert (occupancy != ptr_t'(DEPTH));
+      // the true pointers stay with the counts
+      assert (u_fifo.wr_bin == ptr_t'(wr_count));
+      assert (u_fifo.rd_bin == ptr_t'(rd_count));
+      // one pointer bit changes per step outside a reset
+      if (fifo_rst_n && !reset_before) begin
+        assert ($countones(u_fifo.wr_gray ^ wr_gray_before) <= 1);
+        assert ($countones(u_fifo.rd_gray ^ rd_gray_before) <= 1);
+      end
+      // no side takes or gives a word in reset
+      if (!fifo_rst_n) assert (!wr_ready && !rd_valid);
+      if (wr_in_reset) assert (!wr_ready);
+      if (rd_in_reset) assert (!rd_valid);
+    end
+  end
+
+  // Show a full FIFO, a wrap of the pointers and a word after a reset of
+  // either side alone
+  logic seen_wr_reset;
+  logic seen_rd_reset;
+  logic held_words;
+
+  always_ff @(posedge step) begin
+    held_words <= started && occupancy != '0;
+    if (!started) begin
+      seen_wr_reset <= 1'b0;
+      seen_rd_reset <= 1'b0;
+    end else begin
+      if (!wr_rst_n && rd_rst_n && held_words) seen_wr_reset <= 1'b1;
+      if (wr_rst_n && !rd_rst_n && held_words) seen_rd_reset <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started) begin
+      cover (rd_valid && rd_ready);
+      cover (occupancy == ptr_t'(DEPTH));
+      cover (rd_valid && rd_ready && rd_count == data_t'(DEPTH + 1));
+      cover (rd_valid && rd_ready && seen_wr_reset);
+      cover (rd_valid && rd_ready && seen_rd_reset);
+    end
+  end
+
+endmodule
