@@ -1215,6 +1215,10 @@ first cycle after its release. While ``repair_ready`` is low, only
 ``RB_SRC_LOADER`` is granted, so an early REPAIR or analyzer write can never
 be overwritten by the boot load.
 
+A source is eligible in a cycle in which it holds a request and may be
+granted. An eligible source is granted no later than its fifth consecutive
+eligible cycle, because at most the four other sources go ahead of it.
+
 Latency is fixed. With M macros, let K be 0 for M up to 8, 1 for M up to 64
 and 2 above. For a request granted in cycle g:
 
