@@ -1,0 +1,232 @@
+// Network owner in the dispatcher
+
+module net_owner
+  import cpn_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           in_valid,
+    input cpn_pkt_beat_t                  in_beat,
+    input logic                           net_ready,
+    input logic                           repair_ready,
+    input logic                           mbist_ready,
+    input cpn_src_e                       owner,
+    input logic                           net_partial,
+    input logic                           net_any_active,
+    input logic                           net_drained,
+    input logic          [MAX_NODES-1:0]  sticky_fail,
+    input logic          [   WORD_W-1:0]  status_word,
+    input logic          [    SEQ_W-1:0]  expected_port,
+    input logic          [    SEQ_W-1:0]  expected_mailbox,
+    input logic                           req_ready
+);
+
+  logic          in_ready;
+  logic          net_valid;
+  cpn_pkt_beat_t net_beat;
+  logic          repair_valid;
+  cpn_pkt_beat_t repair_beat;
+  logic          mbist_valid;
+  cpn_pkt_beat_t mbist_beat;
+  logic          abort_pattern;
+  logic          sticky_clear;
+  logic          req_valid;
+  cpn_ctl_req_t  req;
+  logic          refused;
+
+  cpn_dispatch u_dispatch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_ready(in_ready),
+      .in_beat(in_beat),
+      .net_valid(net_valid),
+      .net_ready(net_ready),
+      .net_beat(net_beat),
+      .repair_valid(repair_valid),
+      .repair_ready(repair_ready),
+      .repair_beat(repair_beat),
+      .mbist_valid(mbist_valid),
+      .mbist_ready(mbist_ready),
+      .mbist_beat(mbist_beat),
+      .net_owner(owner),
+      .abort_pattern(abort_pattern),
+      .net_partial(net_partial),
+      .net_any_active(net_any_active),
+      .net_drained(net_drained),
+      .sticky_fail(sticky_fail),
+      .sticky_clear(sticky_clear),
+      .status_word(status_word),
+      .expected_port(expected_port),
+      .expected_mailbox(expected_mailbox),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req(req),
+      .refused(refused)
+  );
+
+  logic started = 1'b0;
+  logic live;
+  logic in_take;
+  logic net_take;
+  logic scan_type;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign in_take = in_valid && in_ready;
+  assign net_take = net_valid && net_ready;
+  assign scan_type = in_beat.desc.ptype inside {PKT_STREAM, PKT_CONFIG};
+
+  // Committed packets: sop on the first beat only, one descriptor per packet,
+  // and a beat on offer held until taken
+  logic          in_open;
+  cpn_pkt_desc_t open_desc;
+  logic          offered;
+  cpn_pkt_beat_t offered_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open <= 1'b0;
+      open_desc <= '0;
+    end else if (in_take) begin
+      in_open <= !in_beat.eop;
+      open_desc <= in_beat.desc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offered <= rst_n && in_valid && !in_ready;
+    offered_beat <= in_beat;
+  end
+
+  // The network state moves only when the root takes a word, and an abort
+  // clears net_partial at the edge that ends it
+  logic net_take_before;
+  logic abort_before;
+  logic partial_before;
+  logic active_before;
+
+  always_ff @(posedge clk) begin
+    net_take_before <= net_take;
+    abort_before <= abort_pattern;
+    partial_before <= net_partial;
+    active_before <= net_any_active;
+  end
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    if (started && rst_n) begin
+      if (in_valid) assume (in_beat.sop == !in_open);
+      if (in_valid && in_open) assume (in_beat.desc == open_desc);
+      if (offered) assume (in_valid && in_beat == offered_beat);
+      if (!live) assume (!net_partial && !net_any_active);
+      if (live && !net_take_before) begin
+        assume (net_any_active == active_before);
+        if (abort_before) assume (!net_partial);
+        else assume (net_partial == partial_before);
+      end
+    end
+  end
+
+  // Owners seen since the last STREAM or CONFIG was judged, whether the
+  // owner held still in that time, and the source of the last network data
+  logic [1:0] owners_seen;
+  logic       owner_steady;
+  cpn_src_e   owner_before;
+  logic       net_sent;
+  cpn_src_e   net_source;
+  logic       net_open;
+  logic       judged;
+
+  assign judged = in_take && in_beat.sop && scan_type;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owners_seen <= '0;
+      owner_steady <= 1'b0;
+      owner_before <= SRC_PORT;
+      net_sent <= 1'b0;
+      net_source <= SRC_PORT;
+      net_open <= 1'b0;
+    end else begin
+      owner_before <= owner;
+      if (judged) begin
+        owners_seen <= 2'b1 << owner;
+        owner_steady <= 1'b1;
+      end else begin
+        owners_seen <= owners_seen | (2'b1 << owner);
+        if (owner != owner_before) owner_steady <= 1'b0;
+      end
+      if (net_take) begin
+        net_sent <= 1'b1;
+        net_source <= net_beat.desc.src;
+        net_open <= !net_beat.eop;
+      end
+    end
+  end
+
+  // The decision taken at the first beat of a scan packet
+  logic to_net;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) to_net <= 1'b0;
+    else if (in_take && in_beat.sop) to_net <= net_valid;
+  end
+
+  logic steady_owner;
+
+  assign steady_owner = owner_steady && owner == owner_before;
+
+  always_comb begin
+    if (started && rst_n) begin
+      // a scan packet goes to the network only from an owner of the network
+      // since the last judged one
+      if (net_take && net_beat.sop) assert (owners_seen[net_beat.desc.src] ||
+                                            owner == net_beat.desc.src);
+      // a source that held the network all along is never refused for it
+      if (judged && steady_owner && in_beat.desc.src == owner &&
+          (in_beat.desc.ptype == PKT_STREAM ? net_any_active : !net_partial))
+        assert (net_valid);
+      // and another source never finds a pattern partly sent
+      if (net_take && net_beat.sop && net_sent && net_beat.desc.src != net_source)
+        assert (!net_partial);
+      // a packet goes whole to the network or not at all
+      if (in_take && !in_beat.sop && scan_type) assert (net_valid == to_net);
+      if (net_valid) assert (in_valid && scan_type);
+      // an abort is a one-cycle pulse between packets, in a cycle with no
+      // network word, only for a partly sent pattern of another owner
+      if (abort_pattern) begin
+        assert (!net_valid && !net_open && !in_open);
+        assert (net_partial && net_sent && owner != net_source);
+        assert (!abort_before);
+      end
+    end
+  end
+
+  // Show an owner switch that aborts a pattern and the new owner's STREAM
+  // that follows, a refusal of the old owner, and a waiting packet judged
+  // under the old owner after the owner changed
+  logic aborted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aborted <= 1'b0;
+    else if (abort_pattern) aborted <= 1'b1;
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      cover (abort_pattern);
+      cover (aborted && net_take && net_beat.sop && net_beat.desc.src == SRC_MAILBOX &&
+             net_beat.desc.ptype == PKT_STREAM);
+      cover (refused && in_beat.desc.src == SRC_PORT && in_beat.desc.ptype == PKT_CONFIG &&
+             owner == SRC_MAILBOX && net_sent);
+      cover (net_take && net_beat.sop && net_beat.desc.src != owner);
+    end
+  end
+
+endmodule

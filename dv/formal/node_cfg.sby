@@ -1,0 +1,28 @@
+# limit: 120
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 10
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_tmr_reg.sv cpn_node.sv
+read_slang cpn_pkg.sv cpn_tmr_reg.sv cpn_node.sv node_cfg.sv --top node_cfg
+prep -flatten -top node_cfg
+abstract -state -enable upset_a w:u_node.u_cfg.copy_a
+abstract -state -enable upset_b w:u_node.u_cfg.copy_b
+abstract -state -enable upset_c w:u_node.u_cfg.copy_c
+
+[files]
+dv/formal/strip_concurrent.py
+rtl/common/cpn_pkg.sv
+rtl/common/cpn_tmr_reg.sv
+rtl/net/cpn_node.sv
+dv/formal/node_cfg.sv
