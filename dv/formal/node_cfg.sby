@@ -15,10 +15,13 @@ cover: smtbmc yices
 [script]
 exec -expect-return 0 -- python3 strip_concurrent.py cpn_tmr_reg.sv cpn_node.sv
 read_slang cpn_pkg.sv cpn_tmr_reg.sv cpn_node.sv node_cfg.sv --top node_cfg
-prep -flatten -top node_cfg
+hierarchy -top node_cfg
+proc
+flatten
 abstract -state -enable upset_a w:u_node.u_cfg.copy_a
 abstract -state -enable upset_b w:u_node.u_cfg.copy_b
 abstract -state -enable upset_c w:u_node.u_cfg.copy_c
+prep -top node_cfg
 
 [files]
 dv/formal/strip_concurrent.py

@@ -56,7 +56,8 @@ module cpn_dispatch_props
   owner_switch_seen :
   cover property (@(posedge clk) disable iff (!rst_n) owner_applied != $past(owner_applied));
 
-  owner_abort_seen : cover property (@(posedge clk) disable iff (!rst_n) abort_pattern);
+  owner_abort_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_pattern) $info("pattern abort");
 
 endmodule
 

@@ -1,0 +1,24 @@
+# limit: 300
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_repair_bus.sv
+read_slang cpn_pkg.sv cpn_repair_bus.sv repair_bus.sv --top repair_bus -G MACROS=9
+prep -flatten -top repair_bus
+
+[files]
+dv/formal/strip_concurrent.py
+rtl/common/cpn_pkg.sv
+rtl/mem/cpn_repair_bus.sv
+dv/formal/repair_bus.sv
