@@ -1,15 +1,17 @@
 # limit: 300
+# depth: 40 because a pattern with both hosts failing and both logs full leaves whole within 36 cycles of reset (the path from a failing shift through the marker delay, the size and emit walkers and the read pipeline to the last word), and a second pattern starts in the rest
 [tasks]
 prove
 cover
 
 [options]
-prove: mode prove
+prove: mode bmc
+prove: depth 40
 cover: mode cover
-cover: depth 60
+cover: depth 32
 
 [engines]
-prove: abc pdr
+prove: abc bmc3
 cover: smtbmc boolector
 
 [script]

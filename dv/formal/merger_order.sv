@@ -41,6 +41,7 @@ module merger_order
   logic                                 clearing;
   logic                                 may_start;
   logic                                 marker;
+  logic                                 logging;
   logic                                 bank;
   logic           [3:0]                 pending;
 
@@ -48,6 +49,7 @@ module merger_order
   assign may_start = ((pattern < PATTERN_W'(2)) || (logs_done + PATTERN_W'(1) >= pattern)) &&
       !pending[pattern[1:0]];
   assign marker = running && !clearing && end_pattern;
+  assign logging = running && !clearing && !end_pattern;
 
   for (genvar h = 0; h < N; h++) begin : g_host
     cpn_host_log #(
@@ -58,7 +60,7 @@ module merger_order
         .rst_n        (rst_n),
         .clear_valid  (clearing),
         .clear_bank   (bank),
-        .write_valid  (write_valid[h] && running && !clearing),
+        .write_valid  (write_valid[h] && logging),
         .write_bank   (bank),
         .write_index  (SHIFT_W'(write_index[h])),
         .write_channel(5'(write_channel[h])),
@@ -142,7 +144,7 @@ module merger_order
       end
     end else if (clearing) begin
       for (int h = 0; h < N; h++) taken[bank][h] <= '0;
-    end else if (running) begin
+    end else if (logging) begin
       for (int h = 0; h < N; h++) begin
         if (write_valid[h] && taken[bank][h] != 4'hF) begin
           taken[bank][h] <= taken[bank][h] + 1'b1;
@@ -323,13 +325,13 @@ module merger_order
     end
   end
 
-  // Show two failing hosts in one pattern, a full log with overflow, and the
-  // log of a second pattern
+  // Show a packet of two failing hosts, a full log with shifts not logged,
+  // and the record of the second host
   always_comb begin
     if (started && rst_n) begin
-      cover (pattern_out && out_host == 1'b1 && out_failing == 2'b11);
+      cover (take && log.sop && head_failing == 2'b11);
       cover (take && read_state == READ_HOST && log.data[31:16] != '0);
-      cover (take && log.sop && log.data[PATTERN_W-1:0] == PATTERN_W'(1));
+      cover (take && read_state == READ_HOST && hosts_left == 2'd1 && out_failing == 2'b11);
     end
   end
 

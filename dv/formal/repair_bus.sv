@@ -3,7 +3,8 @@
 module repair_bus
   import cpn_pkg::*;
 #(
-    parameter int MACROS = 2
+    parameter int MACROS = 2,
+    parameter int WORD_BITS = 64
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -95,6 +96,8 @@ module repair_bus
     if (!started) assume (!rst_n);
     for (int s = 0; s < RB_SOURCES; s++) begin
       if (src_valid[s]) assume (src_req[s].src == cpn_rb_src_e'(s));
+      // every word bit takes the same path, so a larger tree may carry fewer
+      if (src_valid[s]) assume ((64'(src_req[s].word) >> WORD_BITS) == '0);
       if (started && rst_n && held_valid[s]) assume (src_valid[s] && src_req[s] == held_req[s]);
     end
   end

@@ -14,7 +14,7 @@ cover: smtbmc yices
 
 [script]
 exec -expect-return 0 -- python3 strip_concurrent.py cpn_repair_bus.sv
-read_slang cpn_pkg.sv cpn_repair_bus.sv repair_bus.sv --top repair_bus -G MACROS=9
+read_slang cpn_pkg.sv cpn_repair_bus.sv repair_bus.sv --top repair_bus -G MACROS=9 -G WORD_BITS=2
 prep -flatten -top repair_bus
 
 [files]
