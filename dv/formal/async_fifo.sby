@@ -16,7 +16,15 @@ cover: smtbmc yices
 [script]
 exec -expect-return 0 -- python3 strip_concurrent.py cpn_async_fifo.sv cpn_sync_bit.sv cpn_rst_sync.sv
 read_slang cpn_pkg.sv cpn_sync_bit.sv cpn_rst_sync.sv cpn_async_fifo.sv async_fifo.sv --top async_fifo
-
+hierarchy -top async_fifo
+proc
+flatten
+abstract -state -enable g_meta[0].to_read -slice 0 w:u_fifo.g_sync[0].u_wr_to_rd.stages
+abstract -state -enable g_meta[0].to_write -slice 0 w:u_fifo.g_sync[0].u_rd_to_wr.stages
+abstract -state -enable g_meta[1].to_read -slice 0 w:u_fifo.g_sync[1].u_wr_to_rd.stages
+abstract -state -enable g_meta[1].to_write -slice 0 w:u_fifo.g_sync[1].u_rd_to_wr.stages
+abstract -state -enable g_meta[2].to_read -slice 0 w:u_fifo.g_sync[2].u_wr_to_rd.stages
+abstract -state -enable g_meta[2].to_write -slice 0 w:u_fifo.g_sync[2].u_rd_to_wr.stages
 prep -top async_fifo
 formalff -clk2ff w:step %co:+[CLK] t:$dff %i
 

@@ -82,6 +82,29 @@ module async_fifo
     reset_before   <= !fifo_rst_n;
   end
 
+  // A synchronizer's first stage may capture either value of a pointer bit
+  // that has just changed (abstract -state in the job, enabled by these)
+  ptr_t moving_to_read;
+
+  for (genvar i = 0; i < PTR_W; i++) begin : g_meta
+    logic to_read;
+    logic to_write;
+
+    assign to_read  = u_fifo.wr_gray[i] != wr_gray_before[i];
+    assign to_write = u_fifo.rd_gray[i] != rd_gray_before[i];
+    assign moving_to_read[i] = to_read;
+  end
+
+  // Note a read-side edge that met a moving write pointer
+  logic rd_clk_before;
+  logic meta_seen;
+
+  always_ff @(posedge step) begin
+    rd_clk_before <= rd_clk;
+    if (!started) meta_seen <= 1'b0;
+    else if (rd_clk && !rd_clk_before && moving_to_read != '0) meta_seen <= 1'b1;
+  end
+
   ptr_t occupancy;
 
   assign occupancy = u_fifo.wr_bin - u_fifo.rd_bin;
@@ -134,6 +157,7 @@ module async_fifo
       cover (rd_valid && rd_ready && rd_count == data_t'(DEPTH + 1));
       cover (rd_valid && rd_ready && seen_wr_reset);
       cover (rd_valid && rd_ready && seen_rd_reset);
+      cover (rd_valid && rd_ready && meta_seen && rd_count == data_t'(3));
     end
   end
 
