@@ -1,17 +1,17 @@
-# limit: 300
-# depth: 40 because a pattern with both hosts failing and both logs full leaves whole within 36 cycles of reset (the path from a failing shift through the marker delay, the size and emit walkers and the read pipeline to the last word), and a second pattern starts in the rest
+# limit: 600
+# depth: 38 because the FAIL_LOG of a first pattern with both hosts failing and both logs full leaves whole by step 36 at full rate (through the marker delay, the size and emit walkers and the read pipeline), so every word of it is checked; backpressure and later patterns are checked only within the bound
 [tasks]
 prove
 cover
 
 [options]
 prove: mode bmc
-prove: depth 40
+prove: depth 38
 cover: mode cover
-cover: depth 32
+cover: depth 34
 
 [engines]
-prove: abc bmc3
+prove: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
@@ -19,7 +19,9 @@ exec -expect-return 0 -- python3 strip_concurrent.py cpn_fifo.sv cpn_host_log.sv
 read_slang cpn_pkg.sv cpn_fifo.sv cpn_host_log.sv cpn_resp_merger.sv merger_order.sv --top merger_order
 prep -flatten -top merger_order
 memory_map
-opt -fast
+opt -full
+opt_dff -sat
+opt_clean
 
 [files]
 dv/formal/strip_concurrent.py

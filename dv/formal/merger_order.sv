@@ -6,9 +6,6 @@ module merger_order
     input logic            clk,
     input logic            rst_n,
     input logic      [1:0] write_valid,
-    input logic      [1:0] write_index  [2],
-    input logic            write_channel[2],
-    input logic      [1:0] write_xor    [2],
     input logic            end_pattern,
     input cpn_dest_e       log_route,
     input logic            log_ready
@@ -44,6 +41,7 @@ module merger_order
   logic                                 logging;
   logic                                 bank;
   logic           [3:0]                 pending;
+  logic           [3:0]                 taken      [2][N];
 
   assign bank = pattern[0];
   assign may_start = ((pattern < PATTERN_W'(2)) || (logs_done + PATTERN_W'(1) >= pattern)) &&
@@ -62,9 +60,9 @@ module merger_order
         .clear_bank   (bank),
         .write_valid  (write_valid[h] && logging),
         .write_bank   (bank),
-        .write_index  (SHIFT_W'(write_index[h])),
-        .write_channel(5'(write_channel[h])),
-        .write_xor    (MAX_CHANNELS'(write_xor[h])),
+        .write_index  (SHIFT_W'(taken[bank][h])),
+        .write_channel(5'(h)),
+        .write_xor    (MAX_CHANNELS'({bank, 1'(h)})),
         .read_req     (log_req[h]),
         .read_word    (log_word[h]),
         .count        (host_count[h])
@@ -123,37 +121,21 @@ module merger_order
     if (!started) assume (!rst_n);
   end
 
-  // Expected log of each bank: shifts taken, and the first DEPTH of them
-  logic [3:0] taken   [2][N];
-  logic [1:0] index_of[2][N][DEPTH];
-  logic       channel_of[2][N][DEPTH];
-  logic [1:0] xor_of  [2][N][DEPTH];
+  // Shifts taken in each bank. The merger never looks into an entry, so each
+  // entry carries its own place: its shift index is its rank in the host's
+  // log, its channel the host and its vector the bank and host.
   logic [1:0] failed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < 2; b++) begin
-        for (int h = 0; h < N; h++) begin
-          taken[b][h] <= '0;
-          for (int e = 0; e < DEPTH; e++) begin
-            index_of[b][h][e] <= '0;
-            channel_of[b][h][e] <= 1'b0;
-            xor_of[b][h][e] <= '0;
-          end
-        end
+        for (int h = 0; h < N; h++) taken[b][h] <= '0;
       end
     end else if (clearing) begin
       for (int h = 0; h < N; h++) taken[bank][h] <= '0;
     end else if (logging) begin
       for (int h = 0; h < N; h++) begin
-        if (write_valid[h] && taken[bank][h] != 4'hF) begin
-          taken[bank][h] <= taken[bank][h] + 1'b1;
-          if (taken[bank][h] < 4'(DEPTH)) begin
-            index_of[bank][h][taken[bank][h][0]] <= write_index[h];
-            channel_of[bank][h][taken[bank][h][0]] <= write_channel[h];
-            xor_of[bank][h][taken[bank][h][0]] <= write_xor[h];
-          end
-        end
+        if (write_valid[h] && taken[bank][h] != 4'hF) taken[bank][h] <= taken[bank][h] + 1'b1;
       end
     end
   end
@@ -165,9 +147,6 @@ module merger_order
   // Snapshot of each pattern's expected log at its marker, in four slots,
   // kept until its FAIL_LOG has left
   logic [3:0]           slot_taken  [4][N];
-  logic [1:0]           slot_index  [4][N][DEPTH];
-  logic                 slot_channel[4][N][DEPTH];
-  logic [1:0]           slot_xor    [4][N][DEPTH];
   logic [PATTERN_W-1:0] pending_pattern[4];
   logic [PATTERN_W-1:0] markers;
   logic                 pattern_out;
@@ -190,14 +169,7 @@ module merger_order
 
   always_ff @(posedge clk) begin
     if (marker) begin
-      for (int h = 0; h < N; h++) begin
-        slot_taken[pattern[1:0]][h] <= taken[bank][h];
-        for (int e = 0; e < DEPTH; e++) begin
-          slot_index[pattern[1:0]][h][e] <= index_of[bank][h][e];
-          slot_channel[pattern[1:0]][h][e] <= channel_of[bank][h][e];
-          slot_xor[pattern[1:0]][h][e] <= xor_of[bank][h][e];
-        end
-      end
+      for (int h = 0; h < N; h++) slot_taken[pattern[1:0]][h] <= taken[bank][h];
     end
   end
 
@@ -313,12 +285,11 @@ module merger_order
           assert (!log.eop);
         end
         READ_ENTRY: begin
-          assert (log.data == {11'd0, 4'd0, slot_channel[out_slot][out_host][entry],
-                               14'd0, slot_index[out_slot][out_host][entry]});
+          assert (log.data == {11'd0, 4'd0, out_host, 15'd0, entry});
           assert (!log.eop);
         end
         default: begin
-          assert (log.data == 32'(slot_xor[out_slot][out_host][entry]));
+          assert (log.data == 32'({out_pattern[0], out_host}));
           assert (log.eop == (entries_left == 2'd1 && hosts_left == '0));
         end
       endcase

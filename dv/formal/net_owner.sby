@@ -1,4 +1,4 @@
-# limit: 300
+# limit: 120
 [tasks]
 prove
 cover

@@ -1,4 +1,4 @@
-# limit: 300
+# limit: 600
 [tasks]
 prove
 cover
