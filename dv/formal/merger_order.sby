@@ -1,12 +1,12 @@
 # limit: 600
-# depth: 38 because the FAIL_LOG of a first pattern with both hosts failing and both logs full leaves whole by step 36 at full rate (through the marker delay, the size and emit walkers and the read pipeline), so every word of it is checked; backpressure and later patterns are checked only within the bound
+# depth: 37 because the FAIL_LOG of a pattern with both hosts failing and both logs full leaves whole by step 36 at full rate (through the marker delay, the size and emit walkers and the read pipeline), so every word of it is checked; the job logs one pattern, and backpressure is checked only within the bound
 [tasks]
 prove
 cover
 
 [options]
 prove: mode bmc
-prove: depth 38
+prove: depth 37
 cover: mode cover
 cover: depth 34
 

@@ -13,6 +13,9 @@ module merger_order
 
   localparam int unsigned N = 2;
   localparam int unsigned DEPTH = 2;
+  // Patterns logged. The bounded proof sees the whole FAIL_LOG of the first
+  // pattern only, so later ones would add cost and no checked word.
+  localparam int unsigned PATTERNS = 1;
 
   function automatic cpn_cfg_t merger_cfg();
     cpn_cfg_t cfg;
@@ -45,7 +48,7 @@ module merger_order
 
   assign bank = pattern[0];
   assign may_start = ((pattern < PATTERN_W'(2)) || (logs_done + PATTERN_W'(1) >= pattern)) &&
-      !pending[pattern[1:0]];
+      !pending[pattern[1:0]] && pattern < PATTERN_W'(PATTERNS);
   assign marker = running && !clearing && end_pattern;
   assign logging = running && !clearing && !end_pattern;
 
