@@ -147,9 +147,171 @@ Scan network section.
      - none (an equivalence)
      - none
 
-The rows of the other proofs (repair registers and voted copies, the repair
-bus and response merger, the TAP's asynchronous FIFOs, the flight ports) are
-added below as their jobs land.
+The run times of the rows below are those that the runner printed on the
+same machine at a load of 15 to 25. The three flight-port rows were timed
+with ``sby`` alone, with their cover tasks in the same figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 16 12 8 10 6 16 10
+
+   * - Property
+     - Job and modules
+     - Size
+     - Depth
+     - Engine
+     - Run time
+     - Result
+     - Concurrent assertion
+     - Simulator test
+   * - A voted register's output never changes under an upset of one copy,
+       the copy is rewritten at the next edge, and a write loads all three
+       copies
+     - ``voted_reg``: ``cpn_tmr_reg``
+     - 8 bits, one copy free to take any value at any edge
+     - unbounded
+     - abc pdr
+     - 1 s; cover 1 s
+     - pass
+     - ``dv/tb/bind/voted_reg_props.sv``: ``voted_write_taken``, and the
+       assertions of ``cpn_tmr_reg``
+     - ``scan_config_upset``, ``mem_repair_upset`` (configurations 0 and 8)
+   * - A repair word and its modified flag change only through LOAD, WRITE,
+       RESTORE, ADD_COLUMN and COMMIT as the operations table gives them, an
+       upset of one copy changes neither the voted word nor the steering, and
+       every operation is answered
+     - ``repair_word``: ``cpn_mem_wrap``
+     - 64 x 8, column mux 4, 2 spare columns, 1 spare row, upsets as above
+     - unbounded
+     - abc pdr
+     - 28 s; cover 9 s
+     - pass
+     - ``dv/tb/bind/repair_word_props.sv``: ``repair_load_taken``,
+       ``repair_write_taken``, ``repair_restore_rule``, ``repair_word_kept``,
+       ``repair_refusal_kept``, ``repair_answer_state``
+     - ``mem_repair_upset``, ``mem_repair_early`` (configuration 0),
+       ``repair_soft_stuck_column`` (configuration 8)
+   * - A node's voted configuration changes only at the end-of-configuration
+       marker, for the records that name the node or clear the others, and
+       never under an upset of one copy
+     - ``node_cfg``: ``cpn_node``
+     - node index 1, any records, upsets as above
+     - unbounded
+     - abc pdr
+     - 14 s; cover 3 s
+     - pass
+     - ``dv/tb/bind/node_cfg_props.sv``: ``node_switch_named``,
+       ``node_switch_cleared``, ``node_switch_kept``, ``node_bus_stage``
+     - ``scan_config_upset`` (configurations 0 and 8)
+   * - The root's voted node table and geometry follow only their writes
+       under an upset of one copy, and the active flag equals the table's
+     - ``root_cfg``: ``cpn_net_root``
+     - 2 nodes, B = 8, upsets as above
+     - unbounded
+     - abc pdr
+     - 12 s; cover 4 s
+     - pass
+     - ``voted_write_taken`` and the assertions of ``cpn_tmr_reg``
+     - ``repair_root_upset`` (configuration 0), ``scan_config_upset``
+       (configuration 8)
+   * - The repair bus grants one source at a time, round robin, grants an
+       eligible source no later than its fifth eligible cycle, and answers
+       every request exactly once, in grant order for one macro
+     - ``repair_bus``: ``cpn_repair_bus``
+     - 2 macros, 5 sources, stub wrappers answering one cycle later
+     - unbounded
+     - abc pdr
+     - 74 s; cover 5 s
+     - pass
+     - ``dv/tb/bind/repair_bus_props.sv``: ``repair_bus_round_robin``,
+       ``repair_bus_grant_bound``, and the assertions of ``cpn_repair_bus``
+     - ``mem_repair_early`` (configuration 0), ``repair_soft_stuck_column``
+       (configuration 8), ``smoke``
+   * - The same, through a registered tree of more than one stage
+     - ``repair_bus_tree``: ``cpn_repair_bus``
+     - 9 macros, 2-bit words
+     - unbounded
+     - abc pdr
+     - 86 s; cover 11 s
+     - pass
+     - as above
+     - as above
+   * - The network owner changes only between packets, STREAM and CONFIG of
+       the other source are refused, and a change in the middle of a pattern
+       gives one abort pulse
+     - ``net_owner``: ``cpn_dispatch``
+     - any packets of both sources, network status as the specification's
+       Network status section gives it
+     - unbounded
+     - abc pdr
+     - 2 s; cover 2 s
+     - pass
+     - ``dv/tb/bind/net_owner_props.sv``: ``owner_in_force``,
+       ``owner_between_packets``, ``owner_no_splice``, ``owner_abort_pulse``
+     - ``scan_owner_abort``, ``mbx_limits`` (configurations 0 and 8)
+   * - The response merger loses no FAIL_LOG record and keeps each host's
+       records in shift order, host by host, with one packet start and end
+     - ``merger_order``: ``cpn_resp_merger``, two ``cpn_host_log``
+     - 2 hosts, log depth 2, one pattern
+     - 37 cycles (bmc), the first pattern's log from marker to last word
+     - smtbmc boolector
+     - 394 s; cover 45 s
+     - pass
+     - ``dv/tb/bind/merger_order_props.sv``: ``merger_packet_start``,
+       ``merger_pattern_order``, ``merger_host_order``, ``merger_packet_end``
+     - ``scan_config_upset`` (configurations 0 and 8), ``repair_root_upset``
+       (configuration 0)
+   * - The TAP's asynchronous FIFO changes one bit of a Gray pointer per
+       edge, never overflows or underflows, and delivers words in order, on
+       two unrelated clocks with their own resets
+     - ``async_fifo``: ``cpn_async_fifo``
+     - depth 4, 4-bit words, a synchronizer free to capture either value of a
+       changing bit
+     - unbounded
+     - abc pdr
+     - 53 s; cover 6 s
+     - pass
+     - ``dv/tb/bind/async_fifo_props.sv``: ``fifo_word_order``,
+       ``fifo_no_overflow``, ``fifo_pointers_follow``, and the assertions of
+       ``cpn_async_fifo``
+     - ``smoke`` (configuration 0; the flight build has no TAP)
+   * - The flight master holds TVALID, TDATA and TLAST until TREADY, through
+       every port abort, starts no packet without its first word, and closes
+       a cut packet with TLAST away from the header's last word
+     - ``axis_master_hold``: ``cpn_axis_master``
+     - packets of 1 to 7 words, 4 packet numbers, reset at any cycle
+     - unbounded
+     - abc pdr
+     - 52 s; cover included
+     - pass
+     - the assertions of ``cpn_axis_master``;
+       ``dv/tb/bind/port_abort_props.sv``: ``axis_packet_starts_whole``,
+       ``axis_tlast_at_header_end``, ``axis_cut_misses_header_end``
+     - ``pkt_port_abort`` (configuration 8)
+   * - The ground egress port holds valid and data until ready, through every
+       port abort, starts no packet without its first word, and fills a cut
+       response to its length
+     - ``ground_egress_hold``: ``cpn_port_ground`` with its FIFO and CRC
+     - as above, with an RS flag per packet
+     - unbounded
+     - abc pdr
+     - 344 s; cover included
+     - pass
+     - the assertions of ``cpn_port_ground``;
+       ``dv/tb/bind/port_abort_props.sv``: ``ground_packet_starts_whole``,
+       ``ground_fill_to_length``
+     - ``pkt_port_abort`` (configuration 0)
+   * - The APB4 slave gives at most one answer per access and none outside
+       the access phase
+     - ``apb_answer``: ``cpn_apb_if``
+     - register file answering in 1 or 2 cycles, reset during an access
+     - unbounded
+     - abc pdr
+     - 1 s; cover included
+     - pass
+     - the assertions of ``cpn_apb_if``; ``dv/tb/bind/port_abort_props.sv``:
+       ``apb_error_with_answer``
+     - APB traffic of every test of configuration 8, ``flight_apb_errors``
 
 What each proof leaves out
 --------------------------
@@ -183,6 +345,28 @@ only to its stated depth, with the merger replaced by one that is free to
 be two patterns behind, STREAM payloads held at zero and windows of up to 4
 cycles. The longer windows of up to 16 cycles are covered by the unbounded
 host proof and by the concurrent assertions in simulation.
+
+The upset proofs let one copy of a voted register take any value at any
+edge (``abstract -state``). The root proof shows that the voted table and
+geometry follow only their writes. That the capture gap and the STREAM
+refusal are unaffected follows from their being read from the voted values,
+and is not proved, because a miter of two roots did not finish. The write of
+``CTRL.NET_OWNER`` in the register file is not part of the owner proof,
+which takes the dispatcher's side and assumes the network status changes
+only as the specification says.
+
+The repair-bus proofs use stub wrappers that answer one cycle after a
+request, and ``repair_word`` proves that the wrapper does so. The merger
+proof is bounded and follows one pattern only, with entries that carry
+their own place as data, so the order of patterns and the mailbox split are
+checked in simulation only (``merger_pattern_order``). The FIFO proof lets a
+synchronizer capture either value of a pointer bit that is changing, as a
+metastable flop may.
+
+The flight-port proofs take the response framer's words as free inputs that
+keep the framer's own handshake. They do not show that no response is lost
+without an abort, which the unit testbenches' models check, nor that the
+APB slave never issues a second register-file request while one is pending.
 
 Mutant equivalence proofs
 -------------------------
