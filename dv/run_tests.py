@@ -83,7 +83,11 @@ def pairs(text):
 
 
 def run_make(target, log_path, limit, jobs):
-    """Run one make target under the job server; kill its whole group at the limit"""
+    """Run one make target under the job server; kill its whole group at the limit.
+
+    Returns the exit code, the wall time and the CPU seconds of the make and of
+    every process that it waited for.
+    """
     start = time.time()
     token = jobs.acquire()
     try:
@@ -91,15 +95,21 @@ def run_make(target, log_path, limit, jobs):
             proc = subprocess.Popen(["make", "--no-print-directory", target], stdout=log,
                                     stderr=subprocess.STDOUT, env=jobs.environment(),
                                     start_new_session=True)
-            try:
-                code = proc.wait(timeout=limit)
-            except subprocess.TimeoutExpired:
+            expired = threading.Event()
+
+            def expire():
+                expired.set()
                 os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                code = "timeout"
+
+            timer = threading.Timer(limit, expire)
+            timer.start()
+            _, status, usage = os.wait4(proc.pid, 0)
+            timer.cancel()
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            code = "timeout" if expired.is_set() else proc.returncode
     finally:
         jobs.release(token)
-    return code, time.time() - start
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 class Runner:
@@ -117,12 +127,13 @@ class Runner:
         self.passed = self.failed = self.known_failed = 0
         self.failures = []
         self.times = []
+        self.cpu = 0.0
 
     def limit(self, target, build):
         default = self.args.build_timeout if build else self.args.timeout
         return self.limits.get(target, default)
 
-    def report(self, target, code, log_path, seconds, build):
+    def report(self, target, code, log_path, seconds, cpu, build):
         cases = []
         with open(log_path, errors="replace") as log:
             for line in log:
@@ -152,9 +163,10 @@ class Runner:
             self.failures.append(f"{target}: ran no case")
         status = "ok" if code == 0 else ("timeout" if code == "timeout" else f"exit {code}")
         kind = "build" if build else f"{len(cases)} cases"
-        print(f"{target}: {kind}, {status}, {seconds:.0f} s of {limit} s, log {log_path}",
-              flush=True)
-        self.times.append((seconds, target))
+        print(f"{target}: {kind}, {status}, {seconds:.0f} s of {limit} s, {cpu:.0f} CPU s, "
+              f"log {log_path}", flush=True)
+        self.times.append((seconds, cpu, target))
+        self.cpu += cpu
 
     def ready(self, target):
         """True when every build the target needs has ended; None when one failed"""
@@ -193,9 +205,9 @@ class Runner:
                         break
             build = choice in self.builds
             log_path = os.path.join(self.args.log_dir, choice + ".make.log")
-            code, seconds = run_make(choice, log_path, self.limit(choice, build), jobs)
+            code, seconds, cpu = run_make(choice, log_path, self.limit(choice, build), jobs)
             with self.lock:
-                self.report(choice, code, log_path, seconds, build)
+                self.report(choice, code, log_path, seconds, cpu, build)
                 self.done[choice] = code == 0
                 self.lock.notify_all()
 
@@ -213,9 +225,9 @@ class Runner:
             thread.join()
         jobs.close()
 
-        print(f"Longest targets, of {time.time() - start:.0f} s in all:")
-        for seconds, target in sorted(self.times, reverse=True)[:12]:
-            print(f"  {seconds:6.0f} s  {target}")
+        print(f"Longest targets, of {time.time() - start:.0f} s and {self.cpu:.0f} CPU s in all:")
+        for seconds, cpu, target in sorted(self.times, reverse=True)[:12]:
+            print(f"  {seconds:6.0f} s {cpu:6.0f} CPU s  {target}")
         for line in self.failures:
             print(f"FAILED {line}")
         if self.known_failed:
