@@ -58,9 +58,14 @@ MACRO_SOURCES = $(call list_sources,$(MACROS_F))
 MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers \
   flight-port scrub soft-repair
 
-# Optimization of the mutant copies. At -O0, mutants that hang a testbench did not
-# reach its cycle watchdog within the testbench's own time limit on a loaded machine.
-MUTANT_OPT ?= -O1
+# Compiler cache of every Verilator build, in the build folder so that an empty HOME
+# works. The mutant copies live below CCACHE_BASEDIR, so they hit the objects of the
+# test builds and of each other for every generated file that a mutant leaves alone.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_MAXSIZE ?= 8G
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_MAXSIZE
 
 include tools/tools.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -147,4 +152,5 @@ test: | $(LOGS)
 # Apply each listed RTL fault to a copy and run its catching test
 mutants: | $(LOGS)
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --jobs $(JOBS) \
-	  --units "$(MUTANT_UNITS)" --opt=$(MUTANT_OPT)
+	  --units "$(MUTANT_UNITS)" --rows "$(MUTANT_ROWS)" --heavy "$(MUTANT_HEAVY)" \
+	  --reuse "$(MUTANT_REUSE)" $(MUTANT_MAKE_ARGS)

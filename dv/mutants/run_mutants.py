@@ -3,34 +3,53 @@
 
 Each row is applied to its own copy of the tracked tree and the row's test
 target is run there. A mutant is killed when the test reports a failing case,
-an assertion fails or the cycle watchdog fires. A copy that does not build or a wall-clock
-time-out is no kill. Rows with a written waiver may survive, at most two.
+an assertion fails or the cycle watchdog fires. A copy that does not build or a
+wall-clock time-out is no kill. Rows with a written waiver may survive, at most
+two.
 
 A row's test is a make target, optionally followed by make variable settings that
-narrow it to the cases that kill the row. Every copy builds its testbench with the
-generated C++ at --opt, under one job server with --jobs slots.
+narrow it to the cases that kill the row. The run of a row stops at the first
+sign of a kill, because the rest of the test cannot undo it. Every copy builds
+its testbenches under one job server with --jobs slots, through the compiler
+cache that the Makefile names, so a copy compiles again only the generated C++
+that its mutant changed.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import ctypes
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
 import sys
+import threading
+import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from run_tests import JobServer  # noqa: E402
 
-CASE = re.compile(r"^(PASS|FAIL) \S+", re.MULTILINE)
+CASE = re.compile(r"^(PASS|FAIL) \S+")
 
 # A failed assertion, a stop or the cycle watchdog in the run is a kill
 KILL_MARKS = ("Assertion failed", "Verilog $stop", "$fatal", "watchdog", "Watchdog")
 
+# A build that fails prints one of these (Verilator, the compiler, the linker, make, the
+# unit targets); no case line after it is a kill
+BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+:\d+(:\d+)?: (fatal )?error: |"
+                         r"collect2: error|No rule to make target|^FAIL build")
 
-def copy_tree(destination):
+# A case that the wall-clock limit of its recipe ended (timeout's exit code) is no kill
+WALL_CLOCK_EXIT = re.compile(r"\(exit (124|137)\)")
+
+PR_SET_CHILD_SUBREAPER = 36
+
+
+def copy_tree(destination, reuse=()):
+    """Copy the tracked tree, then the build outputs in reuse that exist, times kept"""
     if os.path.exists(destination):
         shutil.rmtree(destination)
     files = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
@@ -39,6 +58,13 @@ def copy_tree(destination):
         target = os.path.join(destination, path)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(path, target)
+    for path in reuse:
+        target = os.path.join(destination, path)
+        if os.path.isdir(path):
+            shutil.copytree(path, target, ignore=shutil.ignore_patterns("*.lock"))
+        elif os.path.isfile(path):
+            os.makedirs(os.path.dirname(target), exist_ok=True)
+            shutil.copy2(path, target)
 
 
 def apply_row(row, lines):
@@ -56,6 +82,125 @@ def apply_row(row, lines):
     return index
 
 
+def judge_line(line, state):
+    """Read one line of a row's run; return 'killed' when it shows a kill"""
+    if BUILD_ERROR.search(line):
+        state["build_failed"] = True
+        return None
+    match = CASE.match(line)
+    if match:
+        state["cases"] += 1
+        if match.group(1) == "FAIL":
+            if WALL_CLOCK_EXIT.search(line):
+                state["wall_clock"] = True
+                return None
+            if not state["build_failed"]:
+                return "killed"
+        return None
+    if not state["build_failed"] and any(mark in line for mark in KILL_MARKS):
+        return "killed"
+    return None
+
+
+def descendants(pid):
+    """Every live process below pid, read from /proc"""
+    found = []
+    pending = [pid]
+    while pending:
+        parent = pending.pop()
+        try:
+            tasks = os.listdir(f"/proc/{parent}/task")
+        except OSError:
+            continue
+        for task in tasks:
+            try:
+                with open(f"/proc/{parent}/task/{task}/children") as handle:
+                    children = [int(child) for child in handle.read().split()]
+            except OSError:
+                continue
+            found.extend(children)
+            pending.extend(children)
+    return found
+
+
+class Stopper:
+    """Stops a row's make and everything below it, and counts their CPU time.
+
+    Processes under timeout(1) run in a process group of their own, so the tree is
+    read from /proc and every process in it is killed. The runner is the
+    subreaper of that tree, so the processes whose parents die with them are
+    reaped here and their CPU time is counted with the row's.
+    """
+
+    def __init__(self, proc):
+        self.proc = proc
+        self.lock = threading.Lock()
+        self.stopped = False
+        self.orphans = []
+
+    def stop(self):
+        with self.lock:
+            self.stopped = True
+            for _ in range(50):
+                tree = descendants(self.proc.pid)
+                if not tree:
+                    break
+                for pid in tree:
+                    try:
+                        os.kill(pid, signal.SIGKILL)
+                    except OSError:
+                        pass
+                self.orphans.extend(tree)
+                time.sleep(0.05)
+            try:
+                os.kill(self.proc.pid, signal.SIGKILL)
+            except OSError:
+                pass
+
+    def reap_orphans(self):
+        """CPU seconds of the killed processes that were handed to the runner"""
+        seconds = 0.0
+        for pid in set(self.orphans):
+            try:
+                reaped, _, usage = os.wait4(pid, 0)
+            except ChildProcessError:
+                continue
+            if reaped:
+                seconds += usage.ru_utime + usage.ru_stime
+        return seconds
+
+
+def run_step(command, cwd, log, timeout, jobs):
+    """Run one make command of a row; return its state, CPU seconds and exit code"""
+    state = {"cases": 0, "build_failed": False, "wall_clock": False, "outcome": None}
+    proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, env=jobs.environment(),
+                            start_new_session=True)
+    stopper = Stopper(proc)
+
+    def expire():
+        state["outcome"] = "timeout"
+        stopper.stop()
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    try:
+        for raw in proc.stdout:
+            line = raw.decode(errors="replace")
+            log.write(line)
+            if state["outcome"] is None and judge_line(line, state) == "killed":
+                state["outcome"] = "killed"
+                log.write(f"mutant runner: stopped at the first kill: {line}")
+                stopper.stop()
+    finally:
+        timer.cancel()
+        proc.stdout.close()
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime + stopper.reap_orphans()
+    return state, seconds, proc.returncode
+
+
 def keep_log(work, log_path):
     """Keep a copy's log beside it and remove the copy, whose builds fill the disk"""
     kept = work + ".log"
@@ -64,45 +209,51 @@ def keep_log(work, log_path):
     return kept
 
 
-def run_row(row, root, timeout, jobs, opt):
+def run_row(row, root, timeout, jobs, make_args, reuse):
+    start = time.time()
     work = os.path.join(root, row["id"])
-    copy_tree(work)
+    copy_tree(work, reuse)
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
     if apply_row(row, lines) is None:
-        return row, "line-gone", ""
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "line-gone", "", 0.0, 0.0
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(work, "mutant.log")
-    command = ["make", "--no-print-directory", "-C", work, f"VERILATOR_OPT_FAST={opt}",
-               f"SHORT_RUN_OPT={opt}"]
-    command += row["test"].split()
+    command = ["make", "--no-print-directory"] + make_args + row["test"].split()
     token = jobs.acquire()
     try:
         with open(log_path, "w") as log:
-            proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                    env=jobs.environment(), start_new_session=True)
-            try:
-                code = proc.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                return row, "timeout", keep_log(work, log_path)
+            log.write(f"mutant runner: {row['id']} {row['file']}:{row['line']}: "
+                      f"{row['old']} -> {row['new']}\n")
+            log.flush()
+            state, cpu, code = run_step(command, work, log, timeout, jobs)
     finally:
         jobs.release(token)
+    seconds = time.time() - start
     log_path = keep_log(work, log_path)
-    with open(log_path, errors="replace") as handle:
-        text = handle.read()
-    cases = CASE.findall(text)
-    if "FAIL" in cases or any(mark in text for mark in KILL_MARKS):
-        return row, "killed", log_path
-    if not cases:
-        return row, "no-build", log_path
+    if state["outcome"] == "killed":
+        return row, "killed", log_path, seconds, cpu
+    if state["outcome"] == "timeout":
+        return row, "timeout", log_path, seconds, cpu
+    if state["build_failed"]:
+        return row, "no-build", log_path, seconds, cpu
+    if state["wall_clock"]:
+        return row, "case past its wall-clock limit", log_path, seconds, cpu
+    if not state["cases"]:
+        return row, "no-build", log_path, seconds, cpu
     # A part that ran past its own time limit prints no case, so it is no survival either
     if code != 0:
-        return row, f"exit {code} with no failing case", log_path
-    return row, "survived", log_path
+        return row, f"exit {code} with no failing case", log_path, seconds, cpu
+    return row, "survived", log_path, seconds, cpu
+
+
+def row_order(rows, heavy):
+    """Rows whose test target comes early in heavy start first, then table order"""
+    rank = {target: index for index, target in enumerate(heavy)}
+    return sorted(rows, key=lambda row: rank.get(row["test"].split()[0], len(rank)))
 
 
 def main():
@@ -112,37 +263,62 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--root", default="build/mutants")
-    parser.add_argument("--opt", default="-O1", help="optimization of the generated C++")
+    parser.add_argument("--heavy", default="", help="test targets that start first, longest first")
+    parser.add_argument("--rows", default="", help="row ids to run, all rows of the units if empty")
+    parser.add_argument("--reuse", default="", help="build outputs copied into every copy")
+    parser.add_argument("make_args", nargs="*", help="make variables given to every row")
     args = parser.parse_args()
 
     units = set(args.units.split())
+    wanted = set(args.rows.split())
     with open(args.table) as handle:
         rows = [row for row in csv.DictReader(handle) if row["unit"] in units]
+    if wanted:
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("No mutant rows for the units given")
         print("0 passed, 1 failed")
         return 1
 
-    print(f"Running {len(rows)} mutants of units {' '.join(sorted(units))}", flush=True)
+    # Adopt the processes that a stopped row leaves behind, to reap them and count their time
+    libc = ctypes.CDLL(None, use_errno=True)
+    libc.prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0)
+
+    rows = row_order(rows, args.heavy.split())
+    print(f"Running {len(rows)} mutants of units {' '.join(sorted(units))} on {args.jobs} jobs",
+          flush=True)
+    start = time.time()
     killed = waived = bad = 0
+    total_cpu = 0.0
+    times = []
     jobs = JobServer(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, args.root, args.timeout, jobs, args.opt)
+        futures = [pool.submit(run_row, row, args.root, args.timeout, jobs, args.make_args,
+                               args.reuse.split())
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, log = future.result()
+            row, outcome, log, seconds, cpu = future.result()
+            total_cpu += cpu
+            times.append((cpu, seconds, row["id"], row["test"]))
             label = f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
+            spent = f"{seconds:.0f} s, {cpu:.0f} CPU s"
             if outcome == "killed":
                 killed += 1
-                print(f"PASS mutant-{row['id']} killed by {row['test']} ({label})", flush=True)
+                print(f"PASS mutant-{row['id']} killed by {row['test']} ({label}) {spent}",
+                      flush=True)
             elif outcome == "survived" and row["waiver"]:
                 waived += 1
-                print(f"PASS mutant-{row['id']} survived, waived: {row['waiver']} ({label})",
-                      flush=True)
+                print(f"PASS mutant-{row['id']} survived, waived: {row['waiver']} ({label}) "
+                      f"{spent}", flush=True)
             else:
                 bad += 1
-                print(f"FAIL mutant-{row['id']} {outcome} ({label}) log {log}", flush=True)
+                print(f"FAIL mutant-{row['id']} {outcome} ({label}) {spent}, log {log}",
+                      flush=True)
     jobs.close()
+
+    print(f"Costliest rows, of {time.time() - start:.0f} s and {total_cpu:.0f} CPU s in all:")
+    for cpu, seconds, row_id, test in sorted(times, reverse=True)[:10]:
+        print(f"  {cpu:6.0f} CPU s {seconds:6.0f} s  {row_id} {test}")
     if waived > 2:
         print(f"FAIL mutant-waivers {waived} waived, at most two allowed")
         bad += 1
