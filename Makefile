@@ -20,6 +20,10 @@ TOP_TESTS =
 TEST_BUILDS =
 TEST_NEEDS =
 
+# Test targets that start first, longest first, so that short ones end the run
+TEST_FIRST := test-loader test-scan-net test-soft-repair test-pkt test-synth test-rs \
+  test-scan-host
+
 # Wall-clock limit of each test and build target in seconds, and TARGET=SECONDS
 # items for those that need more. A target past its limit fails.
 TEST_TIMEOUT ?= 900
@@ -146,6 +150,7 @@ synth-flight: | $(LOGS)
 # Run every unit and top-level test
 test: | $(LOGS)
 	python3 dv/run_tests.py --jobs $(JOBS) --log-dir $(LOGS) --builds "$(TEST_BUILDS)" \
+	  --first "$(TEST_FIRST)" \
 	  --needs "$(TEST_NEEDS)" --limits "$(TEST_LIMITS)" --timeout $(TEST_TIMEOUT) \
 	  --build-timeout $(BUILD_TIMEOUT) $(TOP_TESTS) $(UNIT_TESTS)
 

@@ -212,7 +212,10 @@ class Runner:
                 self.lock.notify_all()
 
     def run(self, targets):
-        queue = self.builds + [t for t in targets if t not in self.builds]
+        # Long targets start first, so that short ones end the run
+        first = [t for t in self.args.first.split() if t in targets]
+        rest = [t for t in targets if t not in self.builds and t not in first]
+        queue = self.builds + first + rest
         jobs = JobServer(self.args.jobs)
         print(f"Running {len(self.builds)} builds and {len(queue) - len(self.builds)} test "
               f"targets on {self.args.jobs} jobs", flush=True)
@@ -245,6 +248,7 @@ def main():
     parser.add_argument("--limits", default="", help="TARGET=SECONDS items")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--first", default="", help="test targets that start first")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--known", default="dv/known_failures.txt")
     args = parser.parse_args()
