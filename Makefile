@@ -45,8 +45,9 @@ VERILATOR_OPT_FAST ?= -O1
 verilator_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)"
 VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
 
-# Testbenches whose cases run in seconds are not optimized at all, except in the
-# mutant copies
+# Testbenches whose cases run in seconds are not optimized at all, because their
+# runs cost far less than compiling their generated C++ at -O1. The mutant copies
+# build with the same options, to hit the compiler cache.
 SHORT_RUN_OPT ?= -O0
 VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT))
 

@@ -9,8 +9,9 @@ LOADER_RTL := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv 
 	rtl/rs/cpn_rs_syndrome.sv rtl/rs/cpn_rs_bm.sv rtl/rs/cpn_rs_chien.sv rtl/rs/cpn_rs_dec.sv \
 	rtl/framer/cpn_crc32.sv rtl/mem/cpn_repair_bus.sv rtl/repair/cpn_repair_scrub.sv \
 	rtl/repair/cpn_repair_loader.sv $(MACRO_SOURCES)
+# The 20 cases take about 7 CPU seconds together at -O1
 LOADER_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
-	--x-initial unique $(VERILATOR_OPT) $(VERILATOR_JOBS) --top-module tb_loader $(LOADER_RTL) $(LOADER_DIR)/tb_loader.sv
+	--x-initial unique $(VERILATOR_OPT_SHORT) $(VERILATOR_JOBS) --top-module tb_loader $(LOADER_RTL) $(LOADER_DIR)/tb_loader.sv
 
 # Testbench builds: ground and flight, at 8 and 512 macros
 LOADER_BENCHES := ground_8 ground_512 flight_8 flight_512

@@ -6,8 +6,9 @@ SOFT_LOG ?= $(LOGS)/test-soft-repair.log
 SOFT_SEED ?= 5
 SOFT_RTL := rtl/common/cpn_pkg.sv rtl/common/cpn_fifo.sv rtl/mem/cpn_repair_bus.sv \
 	rtl/repair/cpn_soft_repair.sv
+# The 11 cases take about 4 CPU seconds together at -O1
 SOFT_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
-	--x-initial unique $(VERILATOR_OPT) $(VERILATOR_JOBS) --top-module tb_soft_repair $(SOFT_RTL) \
+	--x-initial unique $(VERILATOR_OPT_SHORT) $(VERILATOR_JOBS) --top-module tb_soft_repair $(SOFT_RTL) \
 	$(SOFT_DIR)/tb_soft_repair.sv
 
 # Testbench builds by macro count: one stage, two stages with an odd tree, three stages
