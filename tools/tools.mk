@@ -9,11 +9,17 @@ SYNTHESIS := gatesyn
 ROUTER := laypnr
 EQUIVALENCE := eqcheck
 
+# Threads of each simulation. The test runner gives every test target one slot of
+# its job server. Poppy starts a thread per core by default, and a 512-macro test
+# (mem_repair_early, configuration 6) then took 122 CPU seconds on 2 cores and 173
+# on 8, against 115 on one thread.
+SIM_THREADS ?= 1
+
 # Run a testbench in the simulator: file list, C sources, top, seed, plusargs
-sim_run = $(SIMULATOR) sim -f $(1) $(2) --top $(3) --seed $(4) $(5)
+sim_run = $(SIMULATOR) sim --threads $(SIM_THREADS) -f $(1) $(2) --top $(3) --seed $(4) $(5)
 
 # Same, starting the named module from a random two-state value
-sim_run_random = $(SIMULATOR) sim -f $(1) $(2) --top $(3) --seed $(4) \
+sim_run_random = $(SIMULATOR) sim --threads $(SIM_THREADS) -f $(1) $(2) --top $(3) --seed $(4) \
   --two-state=random:$(4) --two-state-module $(5) $(6)
 
 # Read the whole design and refuse latches, loops, undriven and multiply driven nets:
@@ -35,8 +41,8 @@ SYNTH_THREADS ?= 8
 
 # Run the top-level testbench with its DPI library: file list, library,
 # top, seed, configuration select, plusargs
-sim_run_dpi = $(SIMULATOR) sim -f $(1) --top $(3) --seed $(4) -sv_lib $(basename $(2)) \
-  -GCFG_SEL=$(5) $(6)
+sim_run_dpi = $(SIMULATOR) sim --threads $(SIM_THREADS) -f $(1) --top $(3) --seed $(4) \
+  -sv_lib $(basename $(2)) -GCFG_SEL=$(5) $(6)
 
 # Every tool that the CI targets call
 CI_TOOLS := verilator slang verible-verilog-format $(SIMULATOR) $(SYNTHESIS) python3 shuf
