@@ -7,7 +7,6 @@ ASYNC_FIFO_SOURCES := rtl/common/cpn_pkg.sv rtl/common/cpn_rst_sync.sv \
   dv/unit/async_fifo/tb_async_fifo.sv
 ASYNC_FIFO_SEED ?= 1
 ASYNC_FIFO_XRAND_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12
-# The 13 runs take about 7 CPU seconds together at -O1
 ASYNC_FIFO_VERILATE := verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
   -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET --top-module tb_async_fifo $(VERILATOR_JOBS) \
   $(VERILATOR_OPT_SHORT)

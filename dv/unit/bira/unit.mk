@@ -27,15 +27,14 @@ MBIST_SOURCES := rtl/common/cpn_pkg.sv rtl/common/cpn_tmr_reg.sv rtl/mem/cpn_mem
 MBIST_CSOURCES := $(CURDIR)/dv/model/cpn_repair_search.cpp
 MBIST_SEED ?= 1
 
-# Build and run the MBIST testbench: target, configuration. Each configuration runs its
-# cases in under 8 CPU seconds at -O1.
+# Build and run the MBIST testbench: target, configuration
 define mbist_test
 .PHONY: $(1)
 $(1):
 	@mkdir -p $(MBIST_BUILD)/$(1) build/logs
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  -Wno-SYNCASYNCNET --top-module tb_mbist -GCONFIG=$(2) -Mdir $(MBIST_BUILD)/$(1) $(VERILATOR_JOBS) \
-	  $(VERILATOR_OPT_SHORT) -CFLAGS "-I$(CURDIR)/dv/model" $(MBIST_SOURCES) $(MBIST_CSOURCES) \
+	  $(VERILATOR_OPT) -CFLAGS "-I$(CURDIR)/dv/model" $(MBIST_SOURCES) $(MBIST_CSOURCES) \
 	  > $(MBIST_BUILD)/$(1)/verilate.log 2>&1 || (cat $(MBIST_BUILD)/$(1)/verilate.log; exit 1)
 	set -o pipefail; timeout 300 $(MBIST_BUILD)/$(1)/Vtb_mbist +seed=$(MBIST_SEED) \
 	  | tee build/logs/$(1).log
