@@ -3,9 +3,9 @@
 
 Each row is applied to its own copy of the tracked tree and the row's test
 target is run there. A mutant is killed when the test reports a failing case,
-an assertion fails or the cycle watchdog fires. A copy that does not build or a
-wall-clock time-out is no kill. Rows with a written waiver may survive, at most
-two.
+an assertion fails or the cycle watchdog fires. A copy that does not build, a
+wall-clock time-out or a failing case listed in dv/known_failures.txt is no
+kill. Rows with a written waiver may survive, at most two.
 
 A row's test is a make target, optionally followed by make variable settings that
 narrow it to the cases that kill the row. The run of a row stops at the first
@@ -30,9 +30,9 @@ import threading
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import JobServer  # noqa: E402
+from run_tests import JobServer, load_known  # noqa: E402
 
-CASE = re.compile(r"^(PASS|FAIL) \S+")
+CASE = re.compile(r"^(PASS|FAIL) (\S+)")
 
 # A failed assertion, a stop or the cycle watchdog in the run is a kill
 KILL_MARKS = ("Assertion failed", "Verilog $stop", "$fatal", "watchdog", "Watchdog")
@@ -82,8 +82,11 @@ def apply_row(row, lines):
     return index
 
 
-def judge_line(line, state):
-    """Read one line of a row's run; return 'killed' when it shows a kill"""
+def judge_line(line, state, known=frozenset()):
+    """Read one line of a row's run; return 'killed' when it shows a kill.
+
+    A case of dv/known_failures.txt fails without the mutant, so its failure is no kill.
+    """
     if BUILD_ERROR.search(line):
         state["build_failed"] = True
         return None
@@ -93,6 +96,8 @@ def judge_line(line, state):
         if match.group(1) == "FAIL":
             if WALL_CLOCK_EXIT.search(line):
                 state["wall_clock"] = True
+                return None
+            if match.group(2) in known:
                 return None
             if not state["build_failed"]:
                 return "killed"
@@ -170,7 +175,7 @@ class Stopper:
         return seconds
 
 
-def run_step(command, cwd, log, timeout, jobs):
+def run_step(command, cwd, log, timeout, jobs, known):
     """Run one make command of a row; return its state, CPU seconds and exit code"""
     state = {"cases": 0, "build_failed": False, "wall_clock": False, "outcome": None}
     proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
@@ -188,7 +193,7 @@ def run_step(command, cwd, log, timeout, jobs):
         for raw in proc.stdout:
             line = raw.decode(errors="replace")
             log.write(line)
-            if state["outcome"] is None and judge_line(line, state) == "killed":
+            if state["outcome"] is None and judge_line(line, state, known) == "killed":
                 state["outcome"] = "killed"
                 log.write(f"mutant runner: stopped at the first kill: {line}")
                 stopper.stop()
@@ -209,7 +214,7 @@ def keep_log(work, log_path):
     return kept
 
 
-def run_row(row, root, timeout, jobs, make_args, reuse):
+def run_row(row, root, timeout, jobs, make_args, reuse, known):
     start = time.time()
     work = os.path.join(root, row["id"])
     copy_tree(work, reuse)
@@ -229,7 +234,7 @@ def run_row(row, root, timeout, jobs, make_args, reuse):
             log.write(f"mutant runner: {row['id']} {row['file']}:{row['line']}: "
                       f"{row['old']} -> {row['new']}\n")
             log.flush()
-            state, cpu, code = run_step(command, work, log, timeout, jobs)
+            state, cpu, code = run_step(command, work, log, timeout, jobs, known)
     finally:
         jobs.release(token)
     seconds = time.time() - start
@@ -266,6 +271,7 @@ def main():
     parser.add_argument("--heavy", default="", help="test targets that start first, longest first")
     parser.add_argument("--rows", default="", help="row ids to run, all rows of the units if empty")
     parser.add_argument("--reuse", default="", help="build outputs copied into every copy")
+    parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("make_args", nargs="*", help="make variables given to every row")
     args = parser.parse_args()
 
@@ -293,8 +299,9 @@ def main():
     times = []
     jobs = JobServer(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        known = load_known(args.known)
         futures = [pool.submit(run_row, row, args.root, args.timeout, jobs, args.make_args,
-                               args.reuse.split())
+                               args.reuse.split(), known)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, log, seconds, cpu = future.result()
