@@ -214,7 +214,7 @@ def keep_log(work, log_path):
     return kept
 
 
-def run_row(row, root, timeout, jobs, make_args, reuse, known):
+def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known):
     start = time.time()
     work = os.path.join(root, row["id"])
     copy_tree(work, reuse)
@@ -227,7 +227,8 @@ def run_row(row, root, timeout, jobs, make_args, reuse, known):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(work, "mutant.log")
-    command = ["make", "--no-print-directory"] + make_args + row["test"].split()
+    command = ["make", "--no-print-directory"] + make_args + row_args.get(row["id"], [])
+    command += row["test"].split()
     token = jobs.acquire()
     try:
         with open(log_path, "w") as log:
@@ -272,6 +273,7 @@ def main():
     parser.add_argument("--rows", default="", help="row ids to run, all rows of the units if empty")
     parser.add_argument("--reuse", default="", help="build outputs copied into every copy")
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--row-args", default="", help="ID:NAME=VALUE items for single rows")
     parser.add_argument("make_args", nargs="*", help="make variables given to every row")
     args = parser.parse_args()
 
@@ -300,8 +302,12 @@ def main():
     jobs = JobServer(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         known = load_known(args.known)
+        row_args = {}
+        for item in args.row_args.split():
+            row_id, _, setting = item.partition(":")
+            row_args.setdefault(row_id, []).append(setting)
         futures = [pool.submit(run_row, row, args.root, args.timeout, jobs, args.make_args,
-                               args.reuse.split(), known)
+                               row_args, args.reuse.split(), known)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, log, seconds, cpu = future.result()
