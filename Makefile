@@ -47,7 +47,8 @@ VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
 
 # Testbenches whose cases run in seconds are not optimized at all, because their
 # runs cost far less than compiling their generated C++ at -O1. The mutant copies
-# build with the same options, to hit the compiler cache.
+# build with the same options, to hit the compiler cache, except the rows of
+# MUTANT_ROW_ARGS in dv/mutants/mutants.mk.
 SHORT_RUN_OPT ?= -O0
 VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT))
 
