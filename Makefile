@@ -20,6 +20,10 @@ TOP_TESTS =
 TEST_BUILDS =
 TEST_NEEDS =
 
+# Test targets that start first, longest first, so that short ones end the run
+TEST_FIRST := test-loader test-scan-net test-soft-repair test-pkt test-synth test-rs \
+  test-scan-host
+
 # Wall-clock limit of each test and build target in seconds, and TARGET=SECONDS
 # items for those that need more. A target past its limit fails.
 TEST_TIMEOUT ?= 900
@@ -41,8 +45,10 @@ VERILATOR_OPT_FAST ?= -O1
 verilator_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)"
 VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
 
-# Testbenches whose cases run in seconds are not optimized at all, except in the
-# mutant copies
+# Testbenches whose cases run in seconds are not optimized at all, because their
+# runs cost far less than compiling their generated C++ at -O1. The mutant copies
+# build with the same options, to hit the compiler cache, except the rows of
+# MUTANT_ROW_ARGS in dv/mutants/mutants.mk.
 SHORT_RUN_OPT ?= -O0
 VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT))
 
@@ -58,9 +64,14 @@ MACRO_SOURCES = $(call list_sources,$(MACROS_F))
 MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers \
   flight-port scrub soft-repair
 
-# Optimization of the mutant copies. At -O0, mutants that hang a testbench did not
-# reach its cycle watchdog within the testbench's own time limit on a loaded machine.
-MUTANT_OPT ?= -O1
+# Compiler cache of every Verilator build, in the build folder so that an empty HOME
+# works. The mutant copies live below CCACHE_BASEDIR, so they hit the objects of the
+# test builds and of each other for every generated file that a mutant leaves alone.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_MAXSIZE ?= 8G
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_MAXSIZE
 
 include tools/tools.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -141,10 +152,12 @@ synth-flight: | $(LOGS)
 # Run every unit and top-level test
 test: | $(LOGS)
 	python3 dv/run_tests.py --jobs $(JOBS) --log-dir $(LOGS) --builds "$(TEST_BUILDS)" \
+	  --first "$(TEST_FIRST)" \
 	  --needs "$(TEST_NEEDS)" --limits "$(TEST_LIMITS)" --timeout $(TEST_TIMEOUT) \
 	  --build-timeout $(BUILD_TIMEOUT) $(TOP_TESTS) $(UNIT_TESTS)
 
 # Apply each listed RTL fault to a copy and run its catching test
 mutants: | $(LOGS)
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --jobs $(JOBS) \
-	  --units "$(MUTANT_UNITS)" --opt=$(MUTANT_OPT)
+	  --units "$(MUTANT_UNITS)" --rows "$(MUTANT_ROWS)" --heavy "$(MUTANT_HEAVY)" \
+	  --reuse "$(MUTANT_REUSE)" --row-args "$(MUTANT_ROW_ARGS)" $(MUTANT_MAKE_ARGS)

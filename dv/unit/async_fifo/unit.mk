@@ -11,7 +11,7 @@ COVERAGE_RUNS += test-async-fifo.main.$(ASYNC_FIFO_SEED) \
   $(ASYNC_FIFO_XRAND_SEEDS:%=test-async-fifo.xrand.%)
 ASYNC_FIFO_VERILATE := verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
   -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET --top-module tb_async_fifo $(VERILATOR_JOBS) \
-  $(VERILATOR_OPT)
+  $(VERILATOR_OPT_SHORT)
 
 # The second build starts every flop from a random value, one set per seed of the
 # random reset, to check that the resets alone bring the FIFOs to a known state
