@@ -2,13 +2,13 @@
 #
 # Run as: gatesyn tools/synth.tcl top=T files="a.f b.sv" sdc=S out=DIR libs="L.." \
 #           [blackbox="M.."] [params="NAME=VALUE.."] [threads=N] [effort=E] [goal=G]
-#           [aim=A]
+#           [aim=A] [stages=DIR]
 # Writes into DIR: netlist.v, removed.txt, results.txt, estimate.txt,
 # paths.txt, cells.txt and timing.txt. Exits 1 on negative setup slack
 # by the estimate of the layout.
 
 # Parse the words of the command line
-array set opt {blackbox {} params {} threads 4 effort medium goal balanced aim 0.8}
+array set opt {blackbox {} params {} threads 4 effort medium goal balanced aim 0.8 stages {}}
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -72,7 +72,12 @@ read_sdc $opt(sdc)
 # Build the buffer trees of nets to register and macro pins here, and keep
 # them, for the same reason.
 set_layout_estimate -figures [list aim $opt(aim) pin_trees 4 hand_over 0]
-synthesize -effort $opt(effort) -goal $opt(goal) -removed $opt(out)/removed.txt
+# Keep the inner stages, where asked, as hints for the equivalence checker
+set stage_options {}
+if {$opt(stages) ne {}} {
+  set stage_options [list -stages $opt(stages)]
+}
+synthesize -effort $opt(effort) -goal $opt(goal) -removed $opt(out)/removed.txt {*}$stage_options
 
 # Write the netlist and reports
 write_netlist $opt(out)/netlist.v

@@ -47,3 +47,56 @@ check-tools:
 	  command -v $$tool >/dev/null 2>&1 || { echo "Missing tool: $$tool"; exit 1; }; \
 	  echo "Found $$tool"; \
 	done
+
+# Layout, equivalence and netlist simulation, for make pnr
+
+ROUTER_EXE = $(shell command -v $(ROUTER))
+
+# Synthesize a layout netlist, keeping the stages as hints for the
+# equivalence checker: top, file lists, SDC, output folder, liberty files,
+# top parameters
+synth_layout = $(SYNTHESIS) tools/synth.tcl top=$(1) files="$(2)" sdc=$(3) out=$(4) \
+  libs="$(5)" params="$(6)" stages=$(4)/stages threads=$(SYNTH_THREADS)
+
+# Run the OpenROAD flow with the router in place of OpenROAD: make arguments
+# of the flow, target
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  OPENROAD_EXE=$(ROUTER_EXE) $(1) $(2)
+
+# Write the RTL as the reference of the equivalence checker: top, file lists,
+# top parameters, liberty files, output file
+eq_reference = $(SYNTHESIS) ref --top $(1) $(foreach lib,$(4),--lib $(lib)) \
+  $(foreach param,$(3),-G '$(param)') --ignore-assertions -o $(5) \
+  $(foreach file,$(2),$(if $(filter %.f,$(file)),-f $(file),$(file)))
+
+# Write the job of the equivalence checker and run it in its folder, whose
+# ref/ and net/ hold the reference, the routed netlist and the hints: folder,
+# top, clocks, liberty files, time budget in seconds. Only exit 0 is a proof.
+define eq_prove
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['ref/ref.v', 'ref/ref.v.boxes']" \
+	  "  - ['net/netlist.v', 'ref/ref.v.boxes']" \
+	  "verilog_design1_top: '$(2)'" \
+	  "verilog_design2_top: '$(2)'" \
+	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(4),'$(abspath $(lib))'))]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: [$(subst $(eval) ,$(comma) ,$(foreach clock,$(3),'$(clock)'))]" \
+	  $(if $(word 2,$(3)),"control_rule: off") \
+	  "hints: ['net/stages']" \
+	  "report_json: report.json" \
+	  "log_file: eq.log" \
+	  "budget_wall_s: $(5)" > $(1)/job.yaml
+	cd $(1) && $(EQUIVALENCE) --config job.yaml
+endef
+comma := ,
+
+# Run the top-level testbench on a netlist from unknown values, with the cell
+# models of the platform and the harness as a DPI library: file list, library,
+# top, seed, configuration select, plusargs
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+sim_run_netlist = $(SIMULATOR) sim -f $(1) $(ASAP7_CELL_MODELS) -nospecify --top $(3) --seed $(4) \
+  -sv_lib $(basename $(2)) -GCFG_SEL=$(5) $(6)
