@@ -4,7 +4,11 @@
 create_clock -name clk -period 3125 [get_ports clk]
 set_clock_uncertainty 60 [get_clocks clk]
 
-# The reset asserts asynchronously and is released through a synchronizer
+# The reset asserts asynchronously at any time and is released through a
+# two-flop synchronizer, so its port path is not timed. The delays below only
+# describe the board.
+set_input_delay -clock clk -max 1000 [get_ports rst_n]
+set_input_delay -clock clk -min 50 [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
 
 # Fabric ports

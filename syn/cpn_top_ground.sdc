@@ -5,11 +5,25 @@ create_clock -name clk -period 3125 [get_ports clk]
 create_clock -name tck -period 25000 [get_ports tck]
 set_clock_uncertainty 60 [get_clocks {clk tck}]
 
-# The only crossings are the Gray-coded register FIFOs and their reset flags,
-# whose synchronizers take care of timing, so the two clocks are unrelated.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+# TCK has no phase relation to clk. Every path between the two clocks runs
+# through the Gray-coded register FIFOs: Gray pointers and reset flags into a
+# two-flop synchronizer, and FIFO entries that the other side reads only after
+# their pointer has crossed. Limit each such path to one fabric cycle without
+# clock latency, so that the pointer bits and the entries they cover arrive
+# within one sampling cycle of each other, and drop the hold check, which has
+# no meaning between unrelated edges.
+set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] 3125
+set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] 3125
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 
-# Resets assert asynchronously and are released through synchronizers
+# Resets assert asynchronously at any time and are released through a
+# two-flop synchronizer in their own domain, so the port paths are not timed.
+# The delays below only describe the board.
+set_input_delay -clock clk -max 1000 [get_ports rst_n]
+set_input_delay -clock clk -min 50 [get_ports rst_n]
+set_input_delay -clock tck -max 8000 [get_ports trst_n]
+set_input_delay -clock tck -min 500 [get_ports trst_n]
 set_false_path -from [get_ports {rst_n trst_n}]
 
 # Fabric ports

@@ -1,16 +1,16 @@
-# Layout of the ground top on ASAP7
+# Layout on ASAP7 of a top or a unit, from the netlist of synthesis
+#
+# syn/pnr.mk sets PNR_LAYOUT, PNR_TOP, PNR_NETLIST, PNR_SDC and
+# PNR_UTILIZATION for each layout.
 
-export DESIGN_NAME = cpn_top_ground
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_LAYOUT)
 export PLATFORM = asap7
 
-# Sources, and the netlist of make synth that layout starts from
-export VERILOG_FILES = $(addprefix $(dir $(DESIGN_CONFIG))../, \
-  $(shell cd $(dir $(DESIGN_CONFIG)).. && awk 'function list(name, line) { \
-    while ((getline line < name) > 0) { if (line ~ /^-f /) list(substr(line, 4)); \
-    else if (line !~ /^[ \t]*(\/\/|\#|$$)/) print line } close(name) } \
-    BEGIN { list("rtl/ground.f") }'))
-export SYNTH_NETLIST_FILES = $(dir $(DESIGN_CONFIG))../build/synth/ground/netlist.v
-export SDC_FILE = $(dir $(DESIGN_CONFIG))cpn_top_ground.sdc
+# Start from the netlist of synthesis
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
 
 # RAM macros: 1R1W arrays tile fakeregfile_128x64 (two 32-bit words a row,
 # by write mask), the one-port OTP image tiles fakeram_256x64
@@ -26,6 +26,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Floorplan and macro placement
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export PLACE_DENSITY = $(PNR_DENSITY)
 export MACRO_PLACE_HALO = 2 2
+
+# Reports of each corner at the end
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl

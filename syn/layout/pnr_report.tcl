@@ -1,0 +1,65 @@
+# Layout summary at each corner, after the final extraction
+
+# Write worst and total slack of setup and hold at every corner
+set summary_file $::env(REPORTS_DIR)/pnr_summary.txt
+set summary [open $summary_file w]
+puts "pnr_report: writing $summary_file"
+foreach corner_name $::env(CORNERS) {
+  set corner [sta::find_corner $corner_name]
+  if { $corner eq "NULL" || $corner eq "" } {
+    error "pnr_report: no corner $corner_name"
+  }
+  set line "corner $corner_name"
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::time_sta_ui [sta::worst_slack_corner $corner $min_max]]
+    set total [sta::time_sta_ui [sta::total_negative_slack_corner_cmd $corner $min_max]]
+    append line [format " %s_wns %.2f %s_tns %.2f" $check [expr { min($worst, 0.0) }] \
+      $check $total]
+    append line [format " %s_worst %.2f" $check $worst]
+  }
+  puts $summary $line
+}
+
+# Count signal nets with two or more pins and no wire
+set block [ord::get_db_block]
+set unrouted 0
+set signal_nets 0
+foreach net [$block getNets] {
+  if { [$net getSigType] ne "SIGNAL" } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $summary "signal_nets $signal_nets"
+puts $summary "unrouted_nets $unrouted"
+
+# Count cells and macros, and take the area and utilization of the core
+set cells 0
+set macros 0
+set cell_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [$master getType] eq "CORE_WELLTAP" } {
+    continue
+  }
+  incr cells
+  if { [$master isBlock] } {
+    incr macros
+  }
+  set cell_area [expr { $cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+}
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] / $dbu / $dbu }]
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+puts $summary [format "area %.2f" $cell_area]
+puts $summary [format "core_area %.2f" $core_area]
+puts $summary [format "utilization %.2f" [expr { 100.0 * $cell_area / $core_area }]]
+close $summary

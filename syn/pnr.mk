@@ -1,0 +1,172 @@
+# Layout on ASAP7, equivalence of the routed netlists and netlist simulations
+#
+# Both tops are laid out at their one-node configuration, which keeps every
+# unit, both clocks, both RAM wrapper kinds and every macro-backed array.
+# The units that configuration shrinks are laid out alone at their largest
+# size: the network root of 64 nodes, an MBIST engine serving 32 macros with
+# its analyzer, and the loader with scrub and its image RAM for 512 macros.
+
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_EQ_BUDGET ?= 3600
+PNR_LAYOUTS := ground flight root engine loader
+PNR_LAYOUT_CONFIG := $(CURDIR)/syn/layout/config.mk
+
+# Each layout: top, file lists, top parameters, SDC, clocks, core
+# utilization in percent, placement density, and whether it holds voted
+# registers. The tops take their configuration from the testbench's table,
+# so that the netlist simulations run the same one.
+PNR_CFG_SEL_ground := 1
+PNR_TOP_ground := $(GROUND_TOP)
+PNR_FILES_ground := $(GROUND_F) dv/tb/tb_cfg_pkg.sv
+PNR_PARAMS_ground := CFG=tb_cfg_pkg::tb_cfg($(PNR_CFG_SEL_ground))
+PNR_SDC_ground := syn/cpn_top_ground.sdc
+PNR_CLOCKS_ground := clk tck
+PNR_UTIL_ground := 35
+PNR_DENSITY_ground := 0.55
+PNR_VOTED_ground := yes
+
+PNR_CFG_SEL_flight := 9
+PNR_TOP_flight := $(FLIGHT_TOP)
+PNR_FILES_flight := $(FLIGHT_F) dv/tb/tb_cfg_pkg.sv
+PNR_PARAMS_flight := CFG=tb_cfg_pkg::tb_cfg($(PNR_CFG_SEL_flight))
+PNR_SDC_flight := syn/cpn_top_flight.sdc
+PNR_CLOCKS_flight := clk
+PNR_UTIL_flight := 35
+PNR_DENSITY_flight := 0.55
+PNR_VOTED_flight := yes
+
+PNR_TOP_root := cpn_net_root
+PNR_FILES_root := rtl/core.f syn/cpn_layout_pkg.sv
+PNR_PARAMS_root := CFG=cpn_layout_pkg::layout_cfg_root()
+PNR_SDC_root := syn/cpn_unit.sdc
+PNR_CLOCKS_root := clk
+PNR_UTIL_root := 35
+PNR_DENSITY_root := 0.55
+PNR_VOTED_root := yes
+
+PNR_TOP_engine := cpn_mbist
+PNR_FILES_engine := rtl/core.f syn/cpn_layout_pkg.sv
+PNR_PARAMS_engine := CFG=cpn_layout_pkg::layout_cfg_engine()
+PNR_SDC_engine := syn/cpn_unit.sdc
+PNR_CLOCKS_engine := clk
+PNR_UTIL_engine := 35
+PNR_DENSITY_engine := 0.55
+PNR_VOTED_engine := no
+
+PNR_TOP_loader := cpn_repair_loader
+PNR_FILES_loader := rtl/core.f syn/cpn_layout_pkg.sv
+PNR_PARAMS_loader := CFG=cpn_layout_pkg::layout_cfg_loader()
+PNR_SDC_loader := syn/cpn_unit.sdc
+PNR_CLOCKS_loader := clk
+PNR_UTIL_loader := 35
+PNR_DENSITY_loader := 0.55
+PNR_VOTED_loader := no
+
+# Folders of the flow for a layout
+pnr_work = $(abspath $(PNR_DIR)/$(1)/flow)
+pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
+pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(1)/base
+
+# Make arguments of the flow for a layout
+pnr_flow_args = DESIGN_CONFIG=$(PNR_LAYOUT_CONFIG) WORK_HOME=$(call pnr_work,$(1)) \
+  NUM_CORES=$(PNR_CORES) PNR_LAYOUT=$(1) PNR_TOP=$(PNR_TOP_$(1)) \
+  PNR_NETLIST=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) PNR_SDC=$(abspath $(PNR_SDC_$(1))) \
+  PNR_UTILIZATION=$(PNR_UTIL_$(1)) PNR_DENSITY=$(PNR_DENSITY_$(1))
+
+.PHONY: pnr pnr-layouts pnr-sim
+
+pnr: pnr-layouts pnr-sim
+
+pnr-layouts: $(addprefix pnr-,$(PNR_LAYOUTS))
+
+# Synthesis, layout, report check and equivalence of one layout: name
+define pnr_layout_rules
+.PHONY: pnr-$(1) pnr-synth-$(1) pnr-flow-$(1) pnr-check-$(1) pnr-eq-$(1)
+
+pnr-$(1): pnr-check-$(1) pnr-eq-$(1)
+
+pnr-synth-$(1): $(PNR_DIR)/$(1)/synth/netlist.v
+
+$(PNR_DIR)/$(1)/synth/netlist.v: $$(call list_sources,$$(filter %.f,$(PNR_FILES_$(1)))) \
+    $$(filter-out %.f,$(PNR_FILES_$(1))) $(PNR_SDC_$(1)) | $(LOGS)
+	@echo "Layout $(1): synthesis of $(PNR_TOP_$(1)) with $(PNR_PARAMS_$(1))"
+	@rm -rf $(PNR_DIR)/$(1)/synth && mkdir -p $(PNR_DIR)/$(1)/synth
+	$$(call synth_layout,$(PNR_TOP_$(1)),$(PNR_FILES_$(1)),$(PNR_SDC_$(1)),$(PNR_DIR)/$(1)/synth.run,$$(SYNTH_LIBS),$(PNR_PARAMS_$(1))) \
+	  2>&1 | tee $(LOGS)/pnr-$(1)-synth.log
+	$(if $(filter yes,$(PNR_VOTED_$(1))),python3 syn/check_netlist.py \
+	  --netlist $(PNR_DIR)/$(1)/synth.run/netlist.v --liberty $$(SYNTH_LIBS) \
+	  --removed $(PNR_DIR)/$(1)/synth.run/removed.txt --report $(PNR_DIR)/$(1)/synth.run/voted.txt \
+	  2>&1 | tee $(LOGS)/pnr-$(1)-voted.log)
+	@rm -rf $(PNR_DIR)/$(1)/synth && mv $(PNR_DIR)/$(1)/synth.run $(PNR_DIR)/$(1)/synth
+
+pnr-flow-$(1): $(call pnr_results,$(1))/6_final.v
+
+$(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_SDC_$(1)) \
+    $(PNR_LAYOUT_CONFIG) syn/layout/pnr_report.tcl
+	@echo "Layout $(1): placement and routing at both corners"
+	@rm -rf $(call pnr_work,$(1)) && mkdir -p $(call pnr_work,$(1))
+	@start=$$$$(date +%s); \
+	$$(call pnr_flow,$$(call pnr_flow_args,$(1)),finish) > $(LOGS)/pnr-$(1)-flow.log 2>&1 || \
+	  { tail -40 $(LOGS)/pnr-$(1)-flow.log; exit 1; }; \
+	echo "Layout $(1): flow done in $$$$(( $$$$(date +%s) - start )) s"
+
+pnr-check-$(1): $(call pnr_results,$(1))/6_final.v
+	python3 syn/pnr_check.py --name $(1) --reports $(call pnr_reports,$(1)) \
+	  2>&1 | tee $(LOGS)/pnr-$(1)-check.log
+
+pnr-eq-$(1): $(call pnr_results,$(1))/6_final.v
+	@echo "Layout $(1): equivalence of the routed netlist with the RTL"
+	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/ref $(PNR_DIR)/$(1)/eq/net
+	cp $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/eq/net/netlist.v
+	cp -r $(PNR_DIR)/$(1)/synth/stages $(PNR_DIR)/$(1)/eq/net/stages
+	$$(call eq_reference,$(PNR_TOP_$(1)),$(PNR_FILES_$(1)),$(PNR_PARAMS_$(1)),$$(SYNTH_LIBS),$(PNR_DIR)/$(1)/eq/ref/ref.v) \
+	  2>&1 | tee $(LOGS)/pnr-$(1)-eq-ref.log
+	$$(call eq_prove,$(PNR_DIR)/$(1)/eq,$(PNR_TOP_$(1)),$(PNR_CLOCKS_$(1)),$$(SYNTH_LIBS),$(PNR_EQ_BUDGET)) \
+	  2>&1 | tee $(LOGS)/pnr-$(1)-eq.log
+endef
+$(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_layout_rules,$(layout))))
+
+# Netlist simulations. The synthesized netlist of each top, at its layout
+# configuration, runs behind a wrapper that keeps the RTL ports and the RTL
+# names of the voted copies: one top-level test from unknown values, with
+# every control output checked once reset is released, and the upset tests of
+# the node configuration, the repair registers and the root configuration.
+PNR_SIM_TOPS := ground flight
+PNR_SIM_TESTS := smoke:1 scan_config_upset:1 mem_repair_upset:1 repair_root_upset:1
+PNR_SIM_TIMEOUT ?= 5400
+PNR_SIM_SOURCES = $(abspath rtl/common/cpn_pkg.sv $(MACRO_SOURCES) dv/netlist/cpn_known_check.sv \
+  dv/tb/tb_cfg_pkg.sv dv/tb/tb_top.sv)
+
+.PHONY: $(addprefix pnr-sim-,$(PNR_SIM_TOPS))
+
+pnr-sim: $(addprefix pnr-sim-,$(PNR_SIM_TOPS))
+
+# Netlist copy with the top renamed, the voted-copy scopes and the file list:
+# layout name
+define pnr_sim_rules
+$(PNR_DIR)/$(1)/sim/files.f: $(PNR_DIR)/$(1)/synth/netlist.v dv/netlist/$(PNR_TOP_$(1)).sv \
+    dv/netlist/voted_mirror.py $(PNR_SIM_SOURCES)
+	@mkdir -p $$(@D)
+	sed 's/^module $(PNR_TOP_$(1))(/module $(PNR_TOP_$(1))_gates(/' $$< > $$(@D)/netlist.v
+	grep -q '^module $(PNR_TOP_$(1))_gates(' $$(@D)/netlist.v
+	python3 dv/netlist/voted_mirror.py --netlist $$(@D)/netlist.v --output $$(@D)/voted_mirror.svh
+	@for file in $(PNR_SIM_SOURCES) $(abspath dv/netlist/$(PNR_TOP_$(1)).sv $$(@D)/netlist.v); do \
+	  echo $$$$file; done > $$@.tmp && \
+	  echo "+incdir+$(CURDIR)" >> $$@.tmp && echo "+incdir+$(abspath $(PNR_DIR)/$(1)/sim)" >> $$@.tmp && \
+	  mv $$@.tmp $$@
+
+pnr-sim-$(1): $(PNR_DIR)/$(1)/sim/files.f $$(TOP_SIM_LIB) $$(TOP_BUILD)/rs_vectors.txt | $(LOGS)
+	@log=$(CURDIR)/$(LOGS)/pnr-sim-$(1).log && rm -f $$$$log && status=0 && cd $$(TOP_BUILD) && \
+	for item in $(PNR_SIM_TESTS); do \
+	  test=$$$${item%%:*}; seed=$$$${item##*:}; \
+	  echo "Netlist $(1): running $$$$test with seed $$$$seed, configuration $(PNR_CFG_SEL_$(1))" | tee -a $$$$log; \
+	  start=$$$$(date +%s); \
+	  timeout $(PNR_SIM_TIMEOUT) $$(call sim_run_netlist,$(abspath $(PNR_DIR)/$(1)/sim/files.f),$$(abspath $$(TOP_SIM_LIB)),tb_top,$$$$seed,$(PNR_CFG_SEL_$(1)),+test=$$$$test +seed=$$$$seed +tag=netlist) \
+	    2>&1 | tee -a $$$$log; \
+	  code=$$$${PIPESTATUS[0]}; \
+	  echo "Netlist $(1): $$$$test ended with exit $$$$code after $$$$(( $$$$(date +%s) - start )) s" | tee -a $$$$log; \
+	  if [ $$$$code -ne 0 ]; then status=1; echo "FAIL $$$$test.netlist (exit $$$$code)" | tee -a $$$$log; fi; \
+	done; exit $$$$status
+endef
+$(foreach layout,$(PNR_SIM_TOPS),$(eval $(call pnr_sim_rules,$(layout))))
