@@ -66,12 +66,14 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Write the RTL as the reference of the equivalence checker: top, file lists,
 # top parameters, liberty files, output file
 eq_reference = $(SYNTHESIS) ref --top $(1) $(foreach lib,$(4),--lib $(lib)) \
-  $(foreach param,$(3),-G '$(param)') --ignore-assertions -o $(5) \
+  $(foreach param,$(3),-G '$(param)') --ignore-assertions -o $(5) --findings $(5).findings \
   $(foreach file,$(2),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
 # Write the job of the equivalence checker and run it in its folder, whose
 # ref/ and net/ hold the reference, the routed netlist and the hints: folder,
 # top, clocks, liberty files, time budget in seconds. Only exit 0 is a proof.
+# An x of the RTL (a read past the end of an array, which the findings of the
+# reference list) may take any value in the netlist, as synthesis lets it.
 define eq_prove
 	@printf '%s\n' \
 	  "input_paths:" \
@@ -81,7 +83,7 @@ define eq_prove
 	  "verilog_design2_top: '$(2)'" \
 	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(4),'$(abspath $(lib))'))]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: dont_care" \
 	  "coarse_cells: true" \
 	  "clock: [$(subst $(eval) ,$(comma) ,$(foreach clock,$(3),'$(clock)'))]" \
 	  $(if $(word 2,$(3)),"control_rule: off") \
