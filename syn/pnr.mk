@@ -131,9 +131,14 @@ $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_layout_rules,$(layout))))
 # configuration, runs behind a wrapper that keeps the RTL ports and the RTL
 # names of the voted copies: one top-level test from unknown values, with
 # every control output checked once reset is released, and the upset tests of
-# the node configuration, the repair registers and the root configuration.
+# the node configuration, the root configuration and (flight) the repair
+# registers. mem_repair_upset, the ground test of repair-register upsets,
+# makes too few upsets for its own count with the single 64-word macro of
+# the one-node configuration, in the RTL as in the netlist, so the repair
+# registers are upset in the flight netlist under repair_scrub_upset.
 PNR_SIM_TOPS := ground flight
-PNR_SIM_TESTS := smoke:1 scan_config_upset:1 mem_repair_upset:1 repair_root_upset:1
+PNR_SIM_TESTS_ground := smoke:1 scan_config_upset:1 repair_root_upset:1
+PNR_SIM_TESTS_flight := smoke:1 scan_config_upset:1 repair_root_upset:1 repair_scrub_upset:1
 PNR_SIM_TIMEOUT ?= 5400
 PNR_SIM_SOURCES = $(abspath rtl/common/cpn_pkg.sv $(MACRO_SOURCES) dv/netlist/cpn_known_check.sv \
   dv/tb/tb_cfg_pkg.sv dv/tb/tb_top.sv)
@@ -158,11 +163,12 @@ $(PNR_DIR)/$(1)/sim/files.f: $(PNR_DIR)/$(1)/synth/netlist.v dv/netlist/$(PNR_TO
 
 pnr-sim-$(1): $(PNR_DIR)/$(1)/sim/files.f $$(TOP_SIM_LIB) $$(TOP_BUILD)/rs_vectors.txt | $(LOGS)
 	@log=$(CURDIR)/$(LOGS)/pnr-sim-$(1).log && rm -f $$$$log && status=0 && cd $$(TOP_BUILD) && \
-	for item in $(PNR_SIM_TESTS); do \
+	for item in $(PNR_SIM_TESTS_$(1)); do \
 	  test=$$$${item%%:*}; seed=$$$${item##*:}; \
 	  echo "Netlist $(1): running $$$$test with seed $$$$seed, configuration $(PNR_CFG_SEL_$(1))" | tee -a $$$$log; \
+	  extra=; case $$$$test in *upset*) extra=+expect_upsets;; esac; \
 	  start=$$$$(date +%s); \
-	  timeout $(PNR_SIM_TIMEOUT) $$(call sim_run_netlist,$(abspath $(PNR_DIR)/$(1)/sim/files.f),$$(abspath $$(TOP_SIM_LIB)),tb_top,$$$$seed,$(PNR_CFG_SEL_$(1)),+test=$$$$test +seed=$$$$seed +tag=netlist) \
+	  timeout $(PNR_SIM_TIMEOUT) $$(call sim_run_netlist,$(abspath $(PNR_DIR)/$(1)/sim/files.f),$$(abspath $$(TOP_SIM_LIB)),tb_top,$$$$seed,$(PNR_CFG_SEL_$(1)),+test=$$$$test +seed=$$$$seed +tag=netlist $$$$extra) \
 	    2>&1 | tee -a $$$$log; \
 	  code=$$$${PIPESTATUS[0]}; \
 	  echo "Netlist $(1): $$$$test ended with exit $$$$code after $$$$(( $$$$(date +%s) - start )) s" | tee -a $$$$log; \

@@ -4,18 +4,13 @@
 set summary_file $::env(REPORTS_DIR)/pnr_summary.txt
 set summary [open $summary_file w]
 puts "pnr_report: writing $summary_file"
-foreach corner_name $::env(CORNERS) {
-  set corner [sta::find_corner $corner_name]
-  if { $corner eq "NULL" || $corner eq "" } {
-    error "pnr_report: no corner $corner_name"
-  }
-  set line "corner $corner_name"
-  foreach {check min_max} {setup max hold min} {
-    set worst [sta::time_sta_ui [sta::worst_slack_corner $corner $min_max]]
-    set total [sta::time_sta_ui [sta::total_negative_slack_corner_cmd $corner $min_max]]
-    append line [format " %s_wns %.2f %s_tns %.2f" $check [expr { min($worst, 0.0) }] \
-      $check $total]
-    append line [format " %s_worst %.2f" $check $worst]
+foreach corner $::env(CORNERS) {
+  set line "corner $corner"
+  foreach {check min_max} {setup -max hold -min} {
+    set worst [worst_slack $min_max -corner $corner]
+    set total [total_negative_slack $min_max -corner $corner]
+    append line [format " %s_wns %.2f %s_tns %.2f %s_worst %.2f" $check \
+      [expr { min($worst, 0.0) }] $check $total $check $worst]
   }
   puts $summary $line
 }
