@@ -2,22 +2,34 @@
 
 # Clock: fabric at 320 MHz, which also runs the AXI4-Stream and APB4 ports
 create_clock -name clk -period 3125 [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+
+# The registers outside the block that drive and take the ports run on the
+# same clock tree, so the ports are timed against a virtual copy of clk
+# whose latency the router aligns with the tree of the block. Against the
+# ideal clock at the port, the minimum input delay would pass every input to
+# a register about one tree latency early and fail hold there.
+create_clock -name clk_io -period 3125
+
+# Setup keeps 60 ps for jitter and the estimate of wires. Hold compares
+# launch and capture on the same edge, where jitter does not count and the
+# tree's skew is timed, so it keeps 20 ps.
+set_clock_uncertainty -setup 60 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
 # The reset asserts asynchronously at any time and is released through a
 # two-flop synchronizer, so its port path is not timed. The delays below only
 # describe the board.
-set_input_delay -clock clk -max 1000 [get_ports rst_n]
-set_input_delay -clock clk -min 50 [get_ports rst_n]
+set_input_delay -clock clk_io -max 1000 [get_ports rst_n]
+set_input_delay -clock clk_io -min 50 [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
 
 # Fabric ports
 set fabric_inputs [get_ports {s_axis_tdata* s_axis_tkeep* s_axis_tlast s_axis_tvalid m_axis_tready psel penable pwrite paddr* pwdata* pstrb* pprot* otp_req_ready otp_rsp_* scan_out* func_req* raw_rdata* ecc_event*}]
 set fabric_outputs [get_ports {s_axis_tready m_axis_tdata* m_axis_tkeep* m_axis_tlast m_axis_tvalid pready prdata* pslverr otp_req_valid otp_req_addr* scan_in* scan_shift* scan_capture* scan_ce* func_rdata* bist_active* raw_req* repair_word* repair_ready irq_*}]
-set_input_delay -clock clk -max 1000 $fabric_inputs
-set_input_delay -clock clk -min 50 $fabric_inputs
-set_output_delay -clock clk -max 1000 $fabric_outputs
-set_output_delay -clock clk -min 50 $fabric_outputs
+set_input_delay -clock clk_io -max 1000 $fabric_inputs
+set_input_delay -clock clk_io -min 50 $fabric_inputs
+set_output_delay -clock clk_io -max 1000 $fabric_outputs
+set_output_delay -clock clk_io -min 50 $fabric_outputs
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs]

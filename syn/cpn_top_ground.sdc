@@ -3,7 +3,19 @@
 # Clocks: fabric at 320 MHz, TAP at 40 MHz
 create_clock -name clk -period 3125 [get_ports clk]
 create_clock -name tck -period 25000 [get_ports tck]
-set_clock_uncertainty 60 [get_clocks {clk tck}]
+
+# The registers outside the block that drive and take the fabric ports run
+# on the same clock tree, so their ports are timed against a virtual copy
+# of clk whose latency the router aligns with the tree of the block. Against
+# the ideal clock at the port, the minimum input delay would pass every input
+# to a register about one tree latency early and fail hold there.
+create_clock -name clk_io -period 3125
+
+# Setup keeps 60 ps for jitter and the estimate of wires. Hold compares
+# launch and capture on the same edge, where jitter does not count and the
+# tree's skew is timed, so it keeps 20 ps.
+set_clock_uncertainty -setup 60 [get_clocks {clk clk_io tck}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io tck}]
 
 # TCK has no phase relation to clk. Every path between the two clocks runs
 # through the Gray-coded register FIFOs: Gray pointers and reset flags into a
@@ -12,16 +24,16 @@ set_clock_uncertainty 60 [get_clocks {clk tck}]
 # clock latency, so that the pointer bits and the entries they cover arrive
 # within one sampling cycle of each other, and drop the hold check, which has
 # no meaning between unrelated edges.
-set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] 3125
-set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] 3125
-set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
-set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+set_max_delay -ignore_clock_latency -from [get_clocks {clk clk_io}] -to [get_clocks tck] 3125
+set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks {clk clk_io}] 3125
+set_false_path -hold -from [get_clocks {clk clk_io}] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks {clk clk_io}]
 
 # Resets assert asynchronously at any time and are released through a
 # two-flop synchronizer in their own domain, so the port paths are not timed.
 # The delays below only describe the board.
-set_input_delay -clock clk -max 1000 [get_ports rst_n]
-set_input_delay -clock clk -min 50 [get_ports rst_n]
+set_input_delay -clock clk_io -max 1000 [get_ports rst_n]
+set_input_delay -clock clk_io -min 50 [get_ports rst_n]
 set_input_delay -clock tck -max 8000 [get_ports trst_n]
 set_input_delay -clock tck -min 500 [get_ports trst_n]
 set_false_path -from [get_ports {rst_n trst_n}]
@@ -29,10 +41,10 @@ set_false_path -from [get_ports {rst_n trst_n}]
 # Fabric ports
 set fabric_inputs [get_ports {tp_in_data* tp_in_valid tp_out_ready otp_req_ready otp_rsp_* scan_out* func_req* raw_rdata* ecc_event*}]
 set fabric_outputs [get_ports {tp_in_ready tp_out_data* tp_out_valid otp_req_valid otp_req_addr* scan_in* scan_shift* scan_capture* scan_ce* func_rdata* bist_active* raw_req* repair_word* repair_ready irq_*}]
-set_input_delay -clock clk -max 1000 $fabric_inputs
-set_input_delay -clock clk -min 50 $fabric_inputs
-set_output_delay -clock clk -max 1000 $fabric_outputs
-set_output_delay -clock clk -min 50 $fabric_outputs
+set_input_delay -clock clk_io -max 1000 $fabric_inputs
+set_input_delay -clock clk_io -min 50 $fabric_inputs
+set_output_delay -clock clk_io -max 1000 $fabric_outputs
+set_output_delay -clock clk_io -min 50 $fabric_outputs
 
 # TAP ports; TDO changes on the falling edge of TCK
 set_input_delay -clock tck -max 8000 [get_ports {tms tdi}]

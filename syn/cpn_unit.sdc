@@ -2,15 +2,23 @@
 
 # Clock: fabric at 320 MHz
 create_clock -name clk -period 3125 [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+
+# Neighbouring units share the clock tree, so the ports are timed against a
+# virtual copy of clk whose latency the router aligns with the tree
+create_clock -name clk_io -period 3125
+
+# Setup keeps 60 ps for jitter and the estimate of wires, hold 20 ps, as at
+# the tops
+set_clock_uncertainty -setup 60 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
 # Every other port belongs to the fabric clock. A unit sits between
 # registers of its neighbours, so a third of the cycle is left to them.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max 1000 $data_inputs
-set_input_delay -clock clk -min 50 $data_inputs
-set_output_delay -clock clk -max 1000 [all_outputs]
-set_output_delay -clock clk -min 50 [all_outputs]
+set_input_delay -clock clk_io -max 1000 $data_inputs
+set_input_delay -clock clk_io -min 50 $data_inputs
+set_output_delay -clock clk_io -max 1000 [all_outputs]
+set_output_delay -clock clk_io -min 50 [all_outputs]
 
 # The reset asserts asynchronously and is released by the synchronizer of
 # the top, which a unit does not hold, so its port path is not timed

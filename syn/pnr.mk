@@ -114,6 +114,9 @@ $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_SDC_$(
 pnr-check-$(1): $(call pnr_results,$(1))/6_final.v
 	python3 syn/pnr_check.py --name $(1) --reports $(call pnr_reports,$(1)) \
 	  2>&1 | tee $(LOGS)/pnr-$(1)-check.log
+	$(if $(filter yes,$(PNR_VOTED_$(1))),python3 syn/check_netlist.py \
+	  --netlist $(call pnr_results,$(1))/6_final.v --liberty $$(SYNTH_LIBS) \
+	  2>&1 | tee $(LOGS)/pnr-$(1)-voted-routed.log)
 
 pnr-eq-$(1): $(call pnr_results,$(1))/6_final.v
 	@echo "Layout $(1): equivalence of the routed netlist with the RTL"
