@@ -126,7 +126,7 @@ pnr-eq-$(1): $(call pnr_results,$(1))/6_final.v
 	$$(call eq_reference,$(PNR_TOP_$(1)),$(PNR_FILES_$(1)),$(PNR_PARAMS_$(1)),$$(SYNTH_LIBS),$(PNR_DIR)/$(1)/eq/ref/ref.v) \
 	  2>&1 | tee $(LOGS)/pnr-$(1)-eq-ref.log
 	$$(call eq_prove,$(PNR_DIR)/$(1)/eq,$(PNR_TOP_$(1)),$(PNR_CLOCKS_$(1)),$$(SYNTH_LIBS),$(PNR_EQ_BUDGET)) \
-	  2>&1 | tee $(LOGS)/pnr-$(1)-eq.log
+	  2>&1 | tee $(abspath $(LOGS))/pnr-$(1)-eq.log
 endef
 $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_layout_rules,$(layout))))
 
