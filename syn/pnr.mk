@@ -50,7 +50,9 @@ PNR_FILES_engine := rtl/core.f syn/cpn_layout_pkg.sv
 PNR_PARAMS_engine := CFG=cpn_layout_pkg::layout_cfg_engine()
 PNR_SDC_engine := syn/cpn_unit.sdc
 PNR_CLOCKS_engine := clk
-PNR_UTIL_engine := 35
+# The engine has some 6,500 ports, one set for each of its 32 macros, and the
+# die must be large enough to place them
+PNR_UTIL_engine := 10
 PNR_DENSITY_engine := 0.55
 PNR_VOTED_engine := no
 
