@@ -59,10 +59,9 @@ synth_layout = $(SYNTHESIS) tools/synth.tcl top=$(1) files="$(2)" sdc=$(3) out=$
   libs="$(5)" params="$(6)" stages=$(4)/stages threads=$(SYNTH_THREADS)
 
 # Run the OpenROAD flow with the router in place of OpenROAD: make arguments
-# of the flow, target. The virtual clocks of the port delays follow the
-# arrival of the clock at the registers through every step.
+# of the flow, target
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  OPENROAD_EXE=$(ROUTER_EXE) PNR_ALIGN_VIRTUAL_CLOCKS=1 $(1) $(2)
+  OPENROAD_EXE=$(ROUTER_EXE) $(1) $(2)
 
 # Write the RTL as the reference of the equivalence checker: top, file lists,
 # top parameters, liberty files, output file
