@@ -3,11 +3,11 @@
 # Clock: fabric at 320 MHz, which also runs the AXI4-Stream and APB4 ports
 create_clock -name clk -period 3125 [get_ports clk]
 
-# The registers outside the block that drive and take the ports run on the
-# same clock tree, so the ports are timed against a virtual copy of clk
-# whose latency the router aligns with the tree of the block. Against the
-# ideal clock at the port, the minimum input delay would pass every input to
-# a register about one tree latency early and fail hold there.
+# The ports are timed against clk_io, a virtual copy of clk with no
+# latency, so their delays count from the clock edge at the clk port. The
+# block's own registers see that edge one tree latency (some 350 ps) later,
+# so inputs reach them early for hold, which the layout pads with delay
+# cells, and outputs leave late for setup.
 create_clock -name clk_io -period 3125
 
 # Setup keeps 60 ps for jitter and the estimate of wires. Hold compares

@@ -4,11 +4,11 @@
 create_clock -name clk -period 3125 [get_ports clk]
 create_clock -name tck -period 25000 [get_ports tck]
 
-# The registers outside the block that drive and take the fabric ports run
-# on the same clock tree, so their ports are timed against a virtual copy
-# of clk whose latency the router aligns with the tree of the block. Against
-# the ideal clock at the port, the minimum input delay would pass every input
-# to a register about one tree latency early and fail hold there.
+# The fabric ports are timed against clk_io, a virtual copy of clk with no
+# latency, so their delays count from the clock edge at the clk port. The
+# block's own registers see that edge one tree latency (some 350 ps) later,
+# so inputs reach them early for hold, which the layout pads with delay
+# cells, and outputs leave late for setup.
 create_clock -name clk_io -period 3125
 
 # Setup keeps 60 ps for jitter and the estimate of wires. Hold compares

@@ -3,8 +3,8 @@
 # Clock: fabric at 320 MHz
 create_clock -name clk -period 3125 [get_ports clk]
 
-# Neighbouring units share the clock tree, so the ports are timed against a
-# virtual copy of clk whose latency the router aligns with the tree
+# Ports are timed against a virtual copy of clk with no latency, as at the
+# tops
 create_clock -name clk_io -period 3125
 
 # Setup keeps 60 ps for jitter and the estimate of wires, hold 20 ps, as at
