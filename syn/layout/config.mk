@@ -26,17 +26,18 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and macro placement. Every pin of the RAM macros sits on M4 along
-# one edge, about 210 of them on 34 um. With 2 um halos the macro placer set
-# that edge 2.7 um from the next macro, and the router ended with some 1,400
-# violations at those pins, so the macros keep 6 um apart and from cells.
+# Floorplan and macro placement. Every pin of the RAM macros sits on M4
+# along one edge, about 210 of them on 34 um. The router leaves some 1,400 to
+# 1,900 violations at those pins, nearly all M4 spacing to the macro, with
+# halos of 2 um and of 6 um alike (see the known issues). The macros keep
+# 6 um apart and from cells.
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export MACRO_PLACE_HALO = 6 6
 
-# Bound the detailed router, so that a layout that cannot close ends with
-# its figures in tens of minutes
-export DETAILED_ROUTE_END_ITERATION = 20
+# Bound the detailed router. The violations at the macro pins stop falling
+# after three iterations, so more only cost time.
+export DETAILED_ROUTE_END_ITERATION = 3
 
 # Reports of each corner at the end
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl
