@@ -35,9 +35,10 @@ export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export MACRO_PLACE_HALO = 6 6
 
-# Bound the detailed router. The violations at the macro pins stop falling
-# after three iterations, so more only cost time.
-export DETAILED_ROUTE_END_ITERATION = 3
+# Bound the detailed router, so that a layout that cannot close at the
+# macro pins ends in tens of minutes. Layouts without macros close in a few
+# iterations.
+export DETAILED_ROUTE_END_ITERATION = 20
 
 # Reports of each corner at the end
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl
