@@ -1,0 +1,44 @@
+# Layout on ASAP7 of a top or a unit, from the netlist of synthesis
+#
+# syn/pnr.mk sets PNR_LAYOUT, PNR_TOP, PNR_NETLIST, PNR_SDC and
+# PNR_UTILIZATION for each layout.
+
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_LAYOUT)
+export PLATFORM = asap7
+
+# Start from the netlist of synthesis
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# RAM macros: 1R1W arrays tile fakeregfile_128x64 (two 32-bit words a row,
+# by write mask), the one-port OTP image tiles fakeram_256x64
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+  $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners; the macros have one library for both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and macro placement. Every pin of the RAM macros sits on M4
+# along one edge, about 210 of them on 34 um. The router leaves some 1,400 to
+# 1,900 violations at those pins, nearly all M4 spacing to the macro, with
+# halos of 2 um and of 6 um alike (see the known issues). The macros keep
+# 6 um apart and from cells.
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export PLACE_DENSITY = $(PNR_DENSITY)
+export MACRO_PLACE_HALO = 6 6
+
+# Bound the detailed router, so that a layout that cannot close at the
+# macro pins ends in tens of minutes. Layouts without macros close in a few
+# iterations.
+export DETAILED_ROUTE_END_ITERATION = 20
+
+# Reports of each corner at the end
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl
