@@ -160,7 +160,6 @@ module cpn_dispatch
   assign take = head_valid && in_ready;
   assign take_eop = take && in_beat.eop;
   assign event_push = take_eop && needs_event;
-  assign refused = take_eop && route == ROUTE_REFUSE;
 
   // Clear the sticky fails together with the status snapshot
   assign sticky_clear = head_valid && route == ROUTE_CONTROL && in_beat.sop && !control_done &&
@@ -238,6 +237,42 @@ module cpn_dispatch
     end
   end
 
+  // MBIST command word
+  typedef struct packed {
+    logic [7:0]              reserved;
+    logic [ELEM_INDEX_W-1:0] elements_minus1;
+    logic                    load;
+    logic                    apply;
+    logic                    repaired;
+    logic                    serial;
+    logic [15:0]             engine_mask;
+  } mbist_command_t;
+
+  // Only the load fields of the command are read
+  // verilator lint_off UNUSEDSIGNAL
+  mbist_command_t             mbist_command;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [LEN_W-1:0] mbist_length;
+  logic                       mbist_head_length_ok;
+  logic                       mbist_length_ok_held;
+  logic                       mbist_length_ok;
+
+  // The MBIST unit answers a packet of the wrong length with ERROR REFUSED
+  // itself, so check the length here as well to count it with the refusals
+  assign mbist_command = mbist_command_t'(in_beat.data);
+  assign mbist_length = mbist_command.load ?
+      LEN_W'(mbist_command.elements_minus1) + LEN_W'(3) : LEN_W'(2);
+  assign mbist_head_length_ok = !in_beat.empty && in_beat.desc.length == mbist_length;
+  assign mbist_length_ok = in_beat.sop ? mbist_head_length_ok : mbist_length_ok_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mbist_length_ok_held <= 1'b0;
+    else if (take && in_beat.sop) mbist_length_ok_held <= mbist_head_length_ok;
+  end
+
+  // Pulse the refusal count at the last beat of a refused packet
+  assign refused = take_eop && (route == ROUTE_REFUSE || route == ROUTE_MBIST && !mbist_length_ok);
+
   // verilator lint_off UNUSEDPARAM
   localparam cpn_cfg_t UNUSED_CFG = CFG;
   // verilator lint_on UNUSEDPARAM
@@ -260,5 +295,8 @@ module cpn_dispatch
   else $error("cpn_dispatch: input valid dropped while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_beat.sop |-> !in_packet)
   else $error("cpn_dispatch: packet start inside a packet");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_eop && route == ROUTE_MBIST && in_beat.sop |-> refused)
+  else $error("cpn_dispatch: MBIST packet of one beat not counted as refused");
 
 endmodule
