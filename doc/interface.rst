@@ -509,8 +509,10 @@ The words discarded are counted per source, saturating at 0xFFFF. When a
 header of that source passes, ERROR HEADER carrying the count is sent to the
 source ahead of the verdict of the packet it belongs to, and the count
 restarts from zero. ``ERR_HEADER`` counts each run of discarded words once,
-at its first failing check. A hunt ended by ``PORT_CTRL.ABORT`` sends no
-ERROR.
+at its first failing check. Setting ``PORT_CTRL.ABORT`` ends a hunt or a
+discard of the port, and no ERROR is sent for the port words discarded before
+it, even where a discard had already reached its last word. Their count
+restarts from zero, and the run stays counted in ``ERR_HEADER``.
 
 Packets dropped at the header
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -73,7 +73,6 @@ module cpn_framer
   logic                           discard_hunt;
   logic                           hunt_cleared          [2];
   logic          [    HUNT_W-1:0] hunt_words            [2];
-  logic                           hunt_abort;
   logic                           hunt_check;
   logic                           hunt_mark;
   logic                           hunt_step;
@@ -352,7 +351,6 @@ module cpn_framer
 
   // Decide the hunt step of the source in the header window
   always_comb begin
-    hunt_abort = 1'b0;
     hunt_check = 1'b0;
     hunt_mark  = 1'b0;
     hunt_step  = 1'b0;
@@ -363,7 +361,6 @@ module cpn_framer
         hunt_step = header_take && first_last;
       end
       S_HDR1: begin
-        hunt_abort = cur_src == SRC_PORT && abort;
         hunt_check = header_take;
         hunt_step  = header_take;
         hunt_two   = sel_has_last;
@@ -384,6 +381,8 @@ module cpn_framer
 
   // Count hunted words. A passed header clears the count through a flag,
   // which leaves only the flag and the pending bit behind the header check.
+  // An abort drops the port's run in any state, also one whose discard has
+  // reached TLAST, so that no ERROR HEADER follows it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int source = 0; source < 2; source++) begin
@@ -393,21 +392,19 @@ module cpn_framer
       end
     end else begin
       for (int source = 0; source < 2; source++) begin
-        if (sel_src == cpn_src_e'(source)) begin
-          if (hunt_abort) begin
-            hunt_pending[source] <= 1'b0;
-            hunt_cleared[source] <= 1'b1;
-          end else begin
-            if (hunt_step) begin
-              hunt_words[source]   <= hunt_two ? hunt_plus_two[source] : hunt_plus_one[source];
-              hunt_cleared[source] <= 1'b0;
-            end
-            if (hunt_check) begin
-              hunt_pending[source] <= !header_ok;
-              hunt_cleared[source] <= header_ok;
-            end else if (hunt_mark) begin
-              hunt_pending[source] <= 1'b1;
-            end
+        if (cpn_src_e'(source) == SRC_PORT && abort) begin
+          hunt_pending[source] <= 1'b0;
+          hunt_cleared[source] <= 1'b1;
+        end else if (sel_src == cpn_src_e'(source)) begin
+          if (hunt_step) begin
+            hunt_words[source]   <= hunt_two ? hunt_plus_two[source] : hunt_plus_one[source];
+            hunt_cleared[source] <= 1'b0;
+          end
+          if (hunt_check) begin
+            hunt_pending[source] <= !header_ok;
+            hunt_cleared[source] <= header_ok;
+          end else if (hunt_mark) begin
+            hunt_pending[source] <= 1'b1;
           end
         end
       end
@@ -640,5 +637,7 @@ module cpn_framer
   else $error("cpn_framer: header take differs from the take");
   assert property (@(posedge clk) disable iff (!rst_n) port_ready && mbx_ready |-> abort)
   else $error("cpn_framer: both sources taken in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !hunt_pending[SRC_PORT])
+  else $error("cpn_framer: failed port header still pending after an abort");
 
 endmodule
