@@ -1421,6 +1421,125 @@ module tb_pkt;
   endtask
 
 
+  // ---------------------------------------------------------------------------
+  // Header runs ended by an abort, and MBIST packets of the wrong length
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MBIST_LOAD = 32'h0008_0000;
+
+  int err_header_pulses = 0;
+  int err_refused_pulses = 0;
+
+  // Count the error-counter pulses of the two causes
+  always @(posedge clk) begin
+    if (rst_n && err_pulse[CAUSE_HEADER]) err_header_pulses++;
+    if (rst_n && err_pulse[CAUSE_REFUSED]) err_refused_pulses++;
+  end
+
+  // Let the port take its queued words, then set and clear the abort
+  task automatic drain_then_abort();
+    while (port_q.size() != 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+    port_abort = 1'b1;
+    repeat (40) @(posedge clk);
+    port_abort = 1'b0;
+    repeat (40) @(posedge clk);
+  endtask
+
+  // Wait until every prediction has come true, so that counts can be checked
+  task automatic wait_all_done();
+    int waited;
+    waited = 0;
+    while (!all_done() && waited < WATCHDOG) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // A hunt (ground) or a discard without TLAST (flight) ended by the abort,
+  // and in the flight build also a discard that reached TLAST before it. The
+  // next port packet gets no ERROR HEADER, and each run is counted once.
+  task automatic case_abort_header_run();
+    int pulses;
+    int runs;
+    start_case("abort_header_run");
+    pulses = err_header_pulses;
+    runs   = 1;
+    for (int i = 0; i < 6; i++) port_q.push_back({2'b00, 32'h1234_5678});
+    drain_then_abort();
+    if (FLIGHT) begin
+      for (int i = 0; i < 3; i++) port_q.push_back({1'b0, i == 2, 32'h0BAD_0000 + 32'(i)});
+      drain_then_abort();
+      runs++;
+    end
+    send(0, int'(PKT_CONTROL), 1, model_seq[0], 1);
+    wait_all_done();
+    if (err_header_pulses - pulses != runs) begin
+      fail($sformatf("%0d header failures counted, expected %0d", err_header_pulses - pulses, runs
+           ));
+    end
+    end_case("abort_header_run");
+  endtask
+
+  // Queue an MBIST packet with a given command word, which the dispatcher
+  // passes to the MBIST sink whatever its length
+  task automatic send_mbist(input int src, input int unsigned command, input int length);
+    int unsigned payload[$];
+    int unsigned words  [$];
+    expected_pkt e;
+    for (int i = 0; i < length; i++) payload.push_back(i == 0 ? command : $urandom());
+    build_packet(words, int'(PKT_MBIST), length, model_seq[src], 0, FLIGHT, 8, FAULT_NONE, payload);
+    e = new;
+    e.sink = SINK_MBIST;
+    e.ptype = int'(PKT_MBIST);
+    e.src = src;
+    e.seq = model_seq[src];
+    e.words = payload;
+    exp_disp[src].push_back(e);
+    model_seq[src] = (model_seq[src] + 1) % 65536;
+    if (src == 0) begin
+      foreach (words[i]) port_q.push_back({1'b0, i == words.size() - 1, words[i]});
+    end else begin
+      foreach (words[i]) begin
+        mbx_q.push_back(words[i]);
+        mbx_last_q.push_back(i == words.size() - 1);
+      end
+    end
+  endtask
+
+  // The payload length must be 2 without load and 3 + elements_minus1 with
+  // it. Every other length counts as a refusal.
+  task automatic case_mbist_length();
+    int pulses;
+    int bad;
+    start_case("mbist_length_refused");
+    sink_stall_pct = 20;
+    pulses = err_refused_pulses;
+    bad = 0;
+    send_mbist(0, 32'h0000_0001, 2);
+    send_mbist(0, 32'h0000_0001, 3);
+    bad++;
+    send_mbist(0, 32'h0000_0001, 1);
+    bad++;
+    send_mbist(0, 32'h0000_0000, 0);
+    bad++;
+    send_mbist(1, MBIST_LOAD | 32'h0030_0001, 6);
+    send_mbist(1, MBIST_LOAD | 32'h0030_0001, 5);
+    bad++;
+    send_mbist(0, MBIST_LOAD | 32'h0030_0001, 2);
+    bad++;
+    send_mbist(0, MBIST_LOAD | 32'h00F0_0001, 18);
+    send_mbist(0, MBIST_LOAD | 32'h00F0_0001, 19);
+    bad++;
+    wait_all_done();
+    if (err_refused_pulses - pulses != bad) begin
+      fail($sformatf(
+           "%0d MBIST packets counted as refused, expected %0d", err_refused_pulses - pulses, bad));
+    end
+    end_case("mbist_length_refused");
+  endtask
+
   function automatic bit selected(input string name);
     return only == "" || only == name;
   endfunction
@@ -1526,6 +1645,15 @@ module tb_pkt;
     if (selected("reset_mid_traffic")) begin
       set_defaults();
       case_reset_mid_traffic();
+    end
+
+    if (selected("abort_header_run")) begin
+      set_defaults();
+      case_abort_header_run();
+    end
+    if (selected("mbist_length")) begin
+      set_defaults();
+      case_mbist_length();
     end
 
     $display("Packet path testbench done: %0d errors", errors);
