@@ -2281,16 +2281,25 @@ whole abort and raising it after the clear. The receiver sees the held word
 and the closing words in each case, in this order, and before any later
 response.
 
-Every other response to the port is discarded whole when the response
-framer starts it before ``ABORT`` is cleared and its first word has not been
-taken or held when the abort takes effect. That includes a response still in
-progress when ``ABORT`` is cleared, so no response reaches the port without
-its first words. Each discarded response uses its sequence number (Egress
-payloads), so the receiver sees a gap. Responses that the framer starts
-after that leave whole, after the held word and the closing words of the cut
-response. Setting ``ABORT`` again while a held word or closing words are
-still waiting changes nothing for them, and the new abort can cut only a
-response that starts after them.
+The abort is in effect from the cycle in which it takes effect up to the
+cycle before the one in which it ends. The port takes each response word from
+the response framer in one cycle and offers it in the next cycle at the
+earliest, and while the abort is in effect it takes a word in every cycle in
+which the framer has one. Every other response to the port whose first word
+the port has not offered by the cycle in which the abort takes effect is
+discarded whole when the port takes that first word in or before the last
+cycle in which the abort is in effect. Its words taken after the abort ends
+are discarded too, so no response reaches the port without its first words.
+Each discarded response uses its sequence number (Egress payloads), so the
+receiver sees a gap. A response whose first word the port takes after the
+abort ends leaves whole, after the held word and the closing words of the
+cut response, and its first word is offered in the second cycle after the
+last cycle in which the abort is in effect or later. A response that reaches
+the framer in the last cycle of the abort can therefore still leave whole.
+
+Setting ``ABORT`` again while a held word or closing words are still waiting
+changes nothing for them, and the new abort can cut only a response that
+starts after them.
 
 ``rst_n`` clears the held word and the closing words with the rest of the
 response path. The receiver can then see a response with fewer words than
