@@ -16,6 +16,18 @@ function automatic int port_abort_total_words(input logic [31:0] word0);
 endfunction
 // verilator lint_on UNUSEDSIGNAL
 
+// IEEE 802.3 CRC-32 register after one more word, lowest byte first. The
+// register starts at all ones and the CRC-32 is its complement.
+function automatic logic [31:0] port_abort_crc_step(input logic [31:0] state,
+                                                    input logic [31:0] word);
+  logic [31:0] next;
+  next = state ^ word;
+  for (int step = 0; step < 32; step++) begin
+    next = next[0] ? (next >> 1) ^ 32'hEDB8_8320 : next >> 1;
+  end
+  return next;
+endfunction
+
 module cpn_axis_master_abort_props (
     input logic        clk,
     input logic        rst_n,
@@ -75,16 +87,30 @@ module cpn_port_ground_abort_props (
     input logic        tp_out_valid,
     input logic        tp_out_ready,
     input logic [31:0] tp_out_data,
+    input logic        tx_abort,
     input logic        load_word,
     input logic        load_close
 );
-  logic out_close;
-  logic open;
-  logic filling;
-  int   count;
-  int   total;
-  int   words;
-  logic pop;
+  localparam logic [31:0] CLOSE_WORD = '1;
+  localparam int RS_BIT = 19;
+
+  logic        out_close;
+  logic        open;
+  logic        filling;
+  int          count;
+  int          total;
+  int          words;
+  logic        pop;
+
+  // Cut as the receiver sees it
+  logic        abort_q;
+  logic        cut;
+  logic        owing;
+  int          fill_from;
+  logic        resp_rs;
+  logic [31:0] crc_state;
+  logic        fill_word;
+  logic        crc_place;
 
   assign pop   = tp_out_valid && tp_out_ready;
   assign total = open ? words : port_abort_total_words(tp_out_data);
@@ -108,6 +134,38 @@ module cpn_port_ground_abort_props (
     end
   end
 
+  // A response is cut when the abort takes effect while one of its words is
+  // held short of its last word, or while it is open with no word held
+  assign cut = tx_abort && !abort_q && !owing && (tp_out_valid ? count + 1 != total : open);
+
+  // Words after the held word run to the header's length as closing words.
+  // With RS off and both header words sent, the last one is the CRC register
+  // over the words taken, which is the complement of their CRC-32.
+  assign fill_word = owing && count >= fill_from;
+  assign crc_place = fill_word && count + 1 == total && !resp_rs && fill_from >= 2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q   <= 1'b0;
+      owing     <= 1'b0;
+      fill_from <= 0;
+      resp_rs   <= 1'b0;
+      crc_state <= '1;
+    end else begin
+      abort_q <= tx_abort;
+      if (cut) begin
+        owing     <= 1'b1;
+        fill_from <= tp_out_valid ? count + 1 : count;
+      end else if (pop && count + 1 == total) begin
+        owing <= 1'b0;
+      end
+      if (pop) begin
+        if (!open) resp_rs <= tp_out_data[RS_BIT];
+        crc_state <= port_abort_crc_step(open ? crc_state : '1, tp_out_data);
+      end
+    end
+  end
+
   ground_packet_starts_whole :
   assert property (@(posedge clk) disable iff (!rst_n) pop && !open |-> !out_close)
   else $error("cpn_port_ground: a packet starts with a closing word");
@@ -116,7 +174,21 @@ module cpn_port_ground_abort_props (
   assert property (@(posedge clk) disable iff (!rst_n) pop && filling |-> out_close)
   else $error("cpn_port_ground: a response word inside the fill of a cut packet");
 
+  ground_cut_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && fill_word && !crc_place |->
+      tp_out_data == CLOSE_WORD)
+  else $error("cpn_port_ground: word %0d of a cut packet is %08h, not a closing word", count,
+              tp_out_data);
+
+  ground_cut_crc_place :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && crc_place |->
+      tp_out_data == crc_state)
+  else $error("cpn_port_ground: CRC place of a cut packet is %08h, expected %08h", tp_out_data,
+              crc_state);
+
   ground_cut_seen : cover property (@(posedge clk) disable iff (!rst_n) pop && out_close && filling);
+
+  ground_crc_place_seen : cover property (@(posedge clk) disable iff (!rst_n) pop && crc_place);
 
 endmodule
 
