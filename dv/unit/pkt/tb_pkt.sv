@@ -1349,11 +1349,57 @@ module tb_pkt;
     end_case("port_abort_stalled_decoder");
   endtask
 
+  // Cut one port response with the given word held: stop the receiver with
+  // that word on offer, then set ABORT, so each cut point is reached at every
+  // seed
+  task automatic directed_cut(input int held, input int length);
+    int quiet;
+    int waited;
+    int saved_pct;
+    saved_pct = egress_stall_pct;
+
+    // Let earlier responses leave
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 100 && waited < WATCHDOG) begin
+      @(posedge clk);
+      waited++;
+      quiet = (log_q.size() == 0 && !tp_out_valid && egress_words[0].size() == 0) ? quiet + 1 : 0;
+    end
+    if (quiet < 100) fail("the port never went quiet before a directed cut");
+
+    // Stop the receiver, then take one word at a time up to the held word
+    #0.5 egress_stopped = 1'b1;
+    egress_stall_pct = 0;
+    send_log(0, length);
+    waited = 0;
+    while (!(tp_out_valid && egress_words[0].size() == held) && waited < WATCHDOG) begin
+      @(posedge clk);
+      waited++;
+      #0.5;
+      if (tp_out_valid && egress_words[0].size() < held) begin
+        egress_stopped = 1'b0;
+        @(posedge clk);
+        #0.5 egress_stopped = 1'b1;
+      end
+    end
+    if (waited >= WATCHDOG) fail($sformatf("word %0d of the directed cut never came on offer", held));
+
+    // Abort with the held word on offer, then let the receiver go on
+    port_abort = 1'b1;
+    repeat ($urandom_range(1, 12)) @(posedge clk);
+    #0.5 port_abort = 1'b0;
+    repeat ($urandom_range(0, 6)) @(posedge clk);
+    #0.5 egress_stopped = 1'b0;
+    egress_stall_pct = saved_pct;
+  endtask
+
   // Aborts while FAIL_LOG responses leave on the port, with mailbox responses
   // between them. The receiver stalls at random, and for one abort in three
   // it stops from the abort until a few cycles after the clear.
   task automatic case_abort_egress(input bit rs, input int t);
     int lengths[$];
+    int total;
     string name;
     name = (rs || FLIGHT) ? "port_abort_egress_rs" : "port_abort_egress_crc";
     start_case(name);
@@ -1384,6 +1430,13 @@ module tb_pkt;
         egress_stopped = 1'b0;
       end
     join
+
+    // Cut in the header, in the middle and one word short
+    total = total_words(12, rs || FLIGHT, (rs || FLIGHT) ? t : 1);
+    directed_cut(0, 12);
+    directed_cut(total / 2, 12);
+    directed_cut(total - 2, 12);
+
     // A last response after every abort shows which ones were discarded
     send_log(0, 61);
     end_case(name);
