@@ -29,11 +29,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and macro placement. Every pin of the RAM macros sits on M4
 # along one edge, about 210 of them on 34 um. The router leaves some 1,400 to
 # 1,900 violations at those pins, nearly all M4 spacing to the macro, with
-# halos of 2 um and of 6 um alike (see the known issues). The macros keep
-# 6 um apart and from cells.
+# halos of 2 um and of 6 um alike (see the known issues), so the halo stays at
+# the 2 um of the layout's requirements.
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
-export MACRO_PLACE_HALO = 6 6
+export MACRO_PLACE_HALO = 2 2
 
 # Bound the detailed router, so that a layout that cannot close at the
 # macro pins ends in tens of minutes. Layouts without macros close in a few
