@@ -296,6 +296,82 @@ reviewed in the same way, from the requirements and the specification only.
      - ``restore_under_bist_and_spare_flags`` (memory unit),
        ``repair_flags_pending_aged`` (top, flight build)
 
+Port abort and the tests of this release
+----------------------------------------
+
+The port abort change (the word on offer held until taken, a cut response
+closed on the port) was reviewed in the same way by a reader who had no part
+in it, and the new tests of the test plan found two faults in older RTL.
+C1 to C3 are from that review, C4 from the design of the change, and C5
+and C6 from the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Ground build, RS off. The abort is in effect in cycles 32 to 36, and a
+       three-word ACK reaches the response framer in cycle 36. The port takes
+       its first word in cycle 37 and sends it whole. The specification said
+       that a response the framer starts before the clear is discarded whole.
+     - low
+     - The specification states the rule by the cycles in which the abort is
+       in effect and the port's own offers, which is what both egress ports
+       do. No RTL change.
+     - ``pkt_port_abort`` and ``abort_mid_response`` (top, both builds),
+       checked by the egress receiver of the model
+   * - C2
+     - In a copy of the ground egress port whose cut response is not filled,
+       the next response follows the held word at once. The bind assertions
+       stayed silent, and none checked the word in the CRC place.
+     - low
+     - The bind module latches the cut, requires a closing word at every
+       place up to the header's length, and checks the CRC place against its
+       own CRC-32. The planted fault, on a copy, fails the new checks.
+     - ``ground_cut_closed`` and ``ground_cut_crc_place`` in
+       ``dv/tb/bind/port_abort_props.sv``, run by ``pkt_port_abort`` and
+       ``abort_mid_response`` (top, configuration 0)
+   * - C3
+     - The packet-path abort case reached the cut one word short of the end
+       only on some seeds, so its check of every cut point passed by the
+       choice of seed.
+     - low
+     - Three directed cuts (in the header, in the middle, one word short) end
+       the case.
+     - ``abort_egress`` (packet path, both builds, seeds 1 to 20 run)
+   * - C4
+     - ``ABORT`` is cleared while the response framer is in the middle of a
+       port response that started during the abort. The rest of that response
+       leaves without its header, and the receiver merges it with the next
+       one.
+     - medium
+     - The port discards to the end of the response the framer is in when the
+       abort ends.
+     - ``port_abort_egress`` (packet path), proofs ``axis_master_hold`` and
+       ``ground_egress_hold`` (no packet starts without its first word)
+   * - C5
+     - An MBIST packet whose length does not match its command is answered
+       ERROR REFUSED but not counted in ``ERR_REFUSED``.
+     - low
+     - The dispatcher checks the length against the command word and counts
+       the refusal at the packet's last word.
+     - ``cover_mbist_bad_length`` (top, both builds),
+       ``mbist_length_refused`` (packet path)
+   * - C6
+     - Flight build. A failing header is being discarded to TLAST when
+       ``PORT_CTRL.ABORT`` is set and cleared. The next good port packet is
+       preceded by ERROR HEADER.
+     - medium
+     - ``ABORT`` ends the port's failed-header run in every framer state. No
+       ERROR is sent for it, and it stays counted once in ``ERR_HEADER``.
+     - ``cover_abort_in_header`` (top, both builds), ``abort_header_run``
+       (packet path, both builds)
+
 Budgets
 -------
 

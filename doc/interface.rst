@@ -775,6 +775,8 @@ Uncorrectable codeword or CRC failure              Packet dropped, ERROR, ``irq_
 Wrong sequence number                              Packet dropped, ERROR SEQ with the expected number
 CONFIG mid-pattern, STREAM with no active host,     Refused after the verdict, ERROR REFUSED
 STREAM or CONFIG from a source not owning the net
+MBIST packet whose length does not match its       Refused after the verdict, ERROR REFUSED
+command
 MBIST with its engines busy, MBIST or REPAIR       Waits
 during the boot load
 REPAIR entry for a macro that does not exist       Entry skipped, counted in the ACK
