@@ -954,7 +954,9 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
 
   // Egress transfer
   if (tp_out_valid && cfg_.flight() && out_keep_ != 0xF) ++tkeep_errors_;
-  const bool taken = tp_out_valid && out_ready_;
+  // Nothing is taken while the port must be closed, so a random start value of the
+  // valid flop in the very first edge is not read as a word
+  const bool taken = tp_out_valid && out_ready_ && !quiet;
   out_taken_ = taken;
   if (tp_out_valid && !out_valid_prev_) out_offer_cycle_ = cycle_;
   if (taken) {
@@ -973,7 +975,7 @@ int Harness::dpi_cycle(bool tp_in_ready, bool tp_out_valid, uint32_t tp_out_data
       (!tp_out_valid || tp_out_data != out_data_prev_ ||
        (cfg_.flight() && out_last_ != out_last_prev_)))
     ++egress_valid_drops_;
-  out_valid_prev_ = tp_out_valid && !out_ready_;
+  out_valid_prev_ = tp_out_valid && !out_ready_ && !quiet;
   out_data_prev_ = tp_out_data;
   out_last_prev_ = out_last_;
 
