@@ -20,8 +20,8 @@ MUTANT_REUSE := $(TOP_BUILD)/harness $(TOP_BUILD)/rs_vectors.txt
 MUTANT_MAKE_ARGS ?=
 
 # Make variables of single rows, as ID:NAME=VALUE. These rows hang the scan network
-# testbench until its cycle watchdog ends each case. Unoptimized, M10 and M11 reached
-# the 300 s limit of the testbench's run before its watchdog on a loaded machine, so
-# they build the testbench at -O1.
+# or the asynchronous FIFO testbench until its watchdog ends the run. Unoptimized,
+# M10, M11, M28 and M29 reached the 300 s limit of the testbench's run before its
+# watchdog on a loaded machine, so they build the testbench at -O1.
 MUTANT_ROW_ARGS := M04:SHORT_RUN_OPT=-O1 M05:SHORT_RUN_OPT=-O1 M10:SHORT_RUN_OPT=-O1 \
-  M11:SHORT_RUN_OPT=-O1
+  M11:SHORT_RUN_OPT=-O1 M28:SHORT_RUN_OPT=-O1 M29:SHORT_RUN_OPT=-O1
