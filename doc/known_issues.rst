@@ -10,19 +10,8 @@ instead of failing the run.
 Features not built
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - Reason and effect
-   * - Coverage, formal proofs and layout (``make coverage``, ``make formal``,
-       ``make pnr``)
-     - Not built yet. They join once every unit runs at the top level in
-       both builds. ``make synth`` runs (see below), but layout, the
-       equivalence check of the routed netlist, the netlist simulation
-       from unknown values and the netlist simulation with upsets in each
-       voted copy (review case S2) were not run.
+None. Every feature of the requirements is built in both builds. The
+layout sign-off of ``make pnr`` is not met, as listed under Missed figures.
 
 Failing tests
 -------------
@@ -42,13 +31,50 @@ it.
    * - Figure
      - Best figure and reason
    * - CI time
-     - The specification aims at 10 minutes for lint, elab and test, which
-       took 10.8 minutes on 6 cores and 28.1 minutes on 2 cores. The whole
-       ``.ci/run`` took 28.8 minutes on 6 cores. On 2 cores the mutant stage
-       runs at about one row a minute, so the whole run comes to about 68
-       minutes, over the 60-minute limit for a 2-core machine. Every mutant
-       copy builds its own Verilator testbench, which is most of that time.
-       The README gives the figures and the commands that measured them.
+     - The whole ``.ci/run`` must end within 60 minutes on 2 cores. On 2
+       cores the first five stages (lint, elab, test, coverage and formal)
+       took 63.7 minutes, the test stage alone 54.0 minutes, and the mutant
+       stage takes about 79 CPU minutes, so the whole run is far over that
+       limit. It was stopped in its mutant stage and not measured to its end
+       on 2 cores (the README gives each stage that was measured). On 6 cores the whole run
+       took 48.3 minutes and 223 CPU minutes, against an aim of 30 minutes
+       on 8. The coverage instrumentation of every Verilator build, the
+       512-macro tests in the simulator (about 35 CPU minutes) and the
+       mutant copies are the largest shares. This session's reductions
+       (compiler cache, mutants stopped at their first kill, narrower
+       builds) were the second attempt at this figure. The specification's
+       aim of 10 minutes for lint, elab and test is also missed.
+   * - Layout of the RAM macros (``make pnr``)
+     - The router cannot clear the metal-4 spacing violations at the pin edge
+       of ``fakeregfile_128x64`` and ``fakeram_256x64``, whose roughly 210
+       pins sit along one edge. The reduced ground top (configuration 1) was
+       left with 1,392 violations after five iterations with a 2 um halo and
+       3,075 with unrouted nets after three, the reduced flight top
+       (configuration 9) with 3,324 and unrouted nets after three, and the
+       loader laid out alone (512 macros) with 419 after 20 iterations, after
+       which extraction was refused. A 6 um halo did no better. The network
+       root and the MBIST engine with its analyzer, which hold no macro,
+       route clean and meet setup and hold at both corners. The timing of
+       the two tops (setup +842.9 ps and +851.6 ps at WC, hold +8.8 ps and
+       +9.0 ps at BC) is taken after global routing with estimated
+       parasitics, not after detailed routing. Two attempts were made.
+   * - Equivalence of the routed netlists (``make pnr``)
+     - The root, the engine and the loader are proved equal to their RTL.
+       The loader's proof used the netlist of a run with 473 router
+       violations, and the ground top's the netlist after global routing,
+       run by hand. The flight top's proof ended undecided (exit 2), which
+       counts as a fail: the checker found no partner for a register of the
+       reset synchronizer under its control rule. It was not rerun with the
+       control rule off.
+   * - Cover points of the test plan
+     - 143 of the 154 points of ``doc/test_plan.rst`` are hit. The 11 listed
+       in ``dv/coverage/known_unhit.txt`` with their reasons are not. Nine
+       are FIFOs whose credit or rate rules keep them from filling, or that
+       fill only at 64 hosts or 512 macros, which run in the simulator,
+       where no coverage is counted. The other two are the splits of a
+       pattern's log over several FAIL_LOG packets (review cases R11 and
+       R12), which also need 64 hosts and are checked by ``scan_64_overflow``
+       and ``mbx_fail_log`` in the simulator.
 
 Weaknesses
 ----------
@@ -66,18 +92,17 @@ Weaknesses
        contents for a read and a write of one register-file row at one edge,
        and make the one-port output unknown after a write. The last is the
        worst case, but a memory that differs in either of the first two
-       would break the wrappers. Layout with the macros placed was not run.
-   * - Timing is a synthesis estimate only
-     - ``make synth`` meets 3,125 ps at the slow corner on both tops, by
-       the layout estimate of synthesis and with ideal clocks (the figures
-       are in the README). No layout was run, so neither figure is a
-       sign-off result, and hold is not timed. Synthesis builds for 0.8 of
+       would break the wrappers. Layout places the macros but does not
+       route clean at their pins (see Missed figures).
+   * - Timing of the full tops is a synthesis estimate
+     - ``make synth`` meets 3,125 ps at the slow corner on both full-size
+       tops, by the layout estimate of synthesis and with ideal clocks (the
+       figures are in the README). Only the reduced tops and the units of
+       ``make pnr`` were placed, and only the root and the engine were
+       routed and timed after detailed routing. Synthesis builds for 0.8 of
        the period and builds the buffer trees of the nets to macro pins
-       itself. At the full period it trades all spare time for area, and
-       without those trees the write-mask nets of the RAM macros miss the
-       clock by up to 4.9 ns with ideal clocks, which layout would repair.
-       The slack with ideal clocks moves by up to about 200 ps between runs
-       after small RTL changes.
+       itself. The slack with ideal clocks moves by up to about 200 ps
+       between runs after small RTL changes.
    * - Random-start simulation in Verilator
      - An asynchronous reset whose net starts low has no falling edge in
        Verilator, so flops behind it are cleared only by the first clock
@@ -92,9 +117,10 @@ Weaknesses
      - Mutants M06 and M17 change reset values that no port can observe,
        and both keep their waivers in ``dv/mutants/mutants.csv``. M17 is
        proved equivalent to the RTL by ``dv/formal/prove_mutant.py``
-       (SymbiYosys, unbounded). M06 is argued from the code only, because
-       its proof on a one-node network found no difference within 10
-       cycles of reset but did not finish within 45 minutes.
+       (SymbiYosys, unbounded), which ``make formal`` reruns. M06 is argued
+       from the code only, because its proof did not finish in 45 minutes
+       at a 32-bit bus nor in 19 minutes at an 8-bit bus, far past the time
+       that ``make formal`` may take.
    * - Soft-repair table under heavy noise
      - The table has 16 entries. When it is full, an event for a new column
        lowers every count by one and is dropped, so a failing column that
@@ -118,10 +144,45 @@ Weaknesses
        counts them in ``ECC_LOST``, because they may belong to a read made
        before the change. A column can then need a few more events to reach
        ``SOFT_THRESHOLD``.
-   * - Port abort withdraws ``m_axis_tvalid``
-     - ``PORT_CTRL.ABORT`` drops the response word on offer without a
-       handshake, which the AXI4-Stream rules forbid, and a response partly
-       sent loses its remaining words. It is meant for a receiver that has
-       stopped. A receiver that is still live sees a truncated packet and a
-       TVALID that fell before TREADY, and must be resynchronized by the
-       system.
+   * - Port abort with RS-coded responses on the ground top
+     - A response cut by ``PORT_CTRL.ABORT`` is filled to its length with
+       0xFFFF_FFFF. With ``CTRL.RESP_RS`` set, the receiver's decoder can
+       correct a fill confined to the last codeword back to the true
+       response, and a miscorrection can pass the CRC-32 by chance. Clear
+       ``RESP_RS`` to have every cut response rejected by its CRC-32. The
+       flight top is not affected, because its receiver rejects a cut
+       response by its TLAST.
+   * - Checks of the closing words
+     - The bind assertions check every closing word and the CRC place of a
+       cut response on the ground top. On the flight top they check where
+       TLAST falls but not that the closing words are 0xFFFF_FFFF, which
+       only the model's egress receiver checks. The formal proof of the
+       ground egress port accepts any word in the CRC place, because a proof
+       with a CRC-32 in its harness did not finish within its 1,200 s limit.
+   * - Bounded and partial proofs
+     - Scan delivery is proved to 36 cycles at full rate, compare off, two
+       frames a pattern and frames of up to 12 bits. The quiet bus after a
+       marker is proved to 24 cycles with windows of up to 4 cycles. The
+       merger order is proved to 37 cycles over one pattern. The packet
+       buffer proof does not show that every clean word leaves or that two
+       clean words keep their order, and the rollback decision of the
+       verdict stage is covered by tests only. The root's gap and refusal
+       under upsets follow by argument from the voted values, and the write
+       of ``CTRL.NET_OWNER`` is not proved. ``doc/formal.rst`` says what
+       each proof leaves out.
+   * - Coverage leaves out the package and the 512-macro testbenches
+     - Verilator inlines the functions of ``cpn_pkg`` into their callers
+       without coverage points, so the package file is not counted. The
+       512-macro configurations (6 and 11) are not Verilator builds, and
+       lines that only they reach count as missed (none were found).
+   * - Repair-register upsets in the netlist
+     - The netlist simulation shows repair-register upsets on the flight
+       netlist only. On the ground layout configuration (one macro),
+       ``mem_repair_upset`` makes 23 of the 30 upsets it requires, in the
+       RTL and in the netlist alike, because its traffic scales with the
+       macro count.
+   * - MBIST length rule in two places
+     - The dispatcher and the MBIST unit both check the length of an MBIST
+       packet against its command, the dispatcher for the ``ERR_REFUSED``
+       count and the unit for the refusal itself. The unit and top tests of
+       the refusal would fail if the two drifted apart.

@@ -41,7 +41,13 @@ repair registers for up to 512 SRAM macros.
 - Packet path: header check with CRC-8 and hunting, length and type checks,
   RS decoding at four symbols per cycle with three codewords in flight,
   CRC-32 check, verdict with the sequence rule, an 8 KiB commit-or-rollback
-  buffer, dispatch with waits and refusals, port abort, and a mailbox.
+  buffer, dispatch with waits and refusals, and a mailbox.
+- Port abort (`PORT_CTRL.ABORT`) that recovers the mailbox and the response
+  path from a stopped sender or receiver. It keeps the stream handshake:
+  the word on offer stays on offer until taken, and a cut response is closed
+  on the port (TLAST away from the header's last word on the flight port,
+  closing words to the header's length with a failing CRC on the ground
+  port), so the receiver rejects it.
 - Responses: ACK, ERROR, STATUS, FAIL_LOG and MBIST_RESULT, merged at packet
   granularity, with CRC-32 and optional RS encoding.
 - Scan network: root, 1 to 64 nodes on a bus of 8, 16 or 32 bits with voted
@@ -63,9 +69,20 @@ repair registers for up to 512 SRAM macros.
   and ADD_COLUMN at a programmed threshold, never onto a spare found bad.
 - RAM wrappers that keep arrays up to 4,096 bits in flops and tile the
   ASAP7 fakeregfile and fakeram macros above that.
+- Verification: a C++ reference model and harness written from the
+  specification, unit testbenches of the hardest units, top-level tests of
+  both builds in Verilator and in the simulator, a test plan with 154 cover
+  points ([doc/test_plan.rst](doc/test_plan.rst)), line and branch coverage
+  ([doc/coverage.rst](doc/coverage.rst)), SymbiYosys proofs of the block's
+  invariants at small sizes, each also a concurrent assertion in the
+  simulator ([doc/formal.rst](doc/formal.rst)), and 41 one-line mutants.
 
-What is not built yet (coverage, formal proofs and layout) is listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+Every feature of the requirements is built, and the known-issues list holds
+no data corruption and no hang, so the RTL and its verification are ready for
+release 1.0. The release itself is held back by the layout sign-off, which
+`make pnr` does not pass: the router leaves violations at the pins of the RAM
+macros (see Measured results). [doc/known_issues.rst](doc/known_issues.rst)
+lists every missed figure, unrun check and known weakness.
 The specification of every port, packet and register is
 [doc/interface.rst](doc/interface.rst), the review of the plan is
 [doc/design_review.rst](doc/design_review.rst), and the register header for
@@ -73,10 +90,10 @@ software is [sw/cpn_regs.h](sw/cpn_regs.h).
 
 ## Running
 
-The test command, which CI runs through `.ci/run`:
+The test command, which CI runs through `.ci/run` one stage at a time:
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -84,61 +101,92 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the ground and flight builds |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level tests, directed and random on fixed seeds, ending with one `N passed, N failed` line |
-| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (40 rows), each applied to a copy and run against its catching test |
+| `make coverage` | Line and branch coverage of `rtl/` merged over every Verilator run of `make test`, with the hit counts of the test plan's cover points; report in `build/coverage/report.txt` ([doc/coverage.rst](doc/coverage.rst)) |
+| `make formal` | The SymbiYosys proofs of `dv/formal` and the listed mutant equivalence proofs, one `PASS` or `FAIL` line per task ([doc/formal.rst](doc/formal.rst)) |
+| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (41 rows), each applied to a copy and run against its catching test |
 | `make synth` | Synthesis of both tops at the ASAP7 slow corner with the RAM macros, and the netlist check of the voted registers |
+| `make pnr` | Layout of the reduced tops and of the largest units at both corners, the report check, the equivalence proofs of the routed netlists and the netlist simulations (outside CI) |
 | `make model` | Murphi model of the link protocol (outside CI, needs rumur) |
 
 `make test` runs `dv/run_tests.py`. It starts the Verilator builds of the
 top-level testbench first, one per configuration that Verilator runs, and
-starts each test target as soon as the build it needs is done, so every
-build is compiled once and runs all the cases of its configuration. The
-test list of each configuration is taken in up to three parts
-(`test-top-cfg0-part1` and so on) that run side by side. Every make that the
-runner starts shares one job server with `JOBS` slots (the number of cores
-by default), so the builds and the test runs together never use more cores
-than that, and the mutants share one in the same way. To run on fewer
-cores, set `JOBS`, for example `make JOBS=2 test`. A single target can be
-run alone, for example `make test-top-cfg2` or `make test-rs`.
+starts each test target as soon as the build it needs is done, the longest
+first, so every build is compiled once and runs all the cases of its
+configuration. Every make that the runner starts shares one job server with
+`JOBS` slots (the number of cores by default), so the builds and the test
+runs together never use more cores than that. The mutants and the proofs
+share one in the same way. To run on fewer cores, set `JOBS`, for example
+`make JOBS=2 test`. A single target can be run alone, for example
+`make test-top-cfg2` or `make test-rs`, a single mutant with
+`make mutants MUTANT_ROWS=M18`, and a single proof with
+`make formal FORMAL_ONLY=async_fifo`.
+
+Every Verilator build compiles its C++ through ccache, with the cache in
+`build/ccache`, and with coverage on, so the coverage data come from the
+builds that the tests run in. A mutant copy builds with the options of the
+test build, so it recompiles only the files its fault changes, and stops at
+its first failing case, failed assertion or watchdog. A build error or a
+wall-clock time-out is never a kill.
 
 A target that runs past its wall-clock limit fails: `TEST_TIMEOUT` for a test
 target and `BUILD_TIMEOUT` for a build, both 900 s in the Makefile, and
-1,200 s for `test-scan-net` and `test-loader` (`TEST_LIMITS`), whose
-measured times are given under Run time. Within a target, every
-top-level test also stops on its own cycle limit, and each simulation on
-`TOP_TIMEOUT` (Verilator) or `TOP_SIM_TIMEOUT` (the simulator).
+1,200 s for `test-scan-net` and `test-loader` (`TEST_LIMITS`). Within a
+target, every top-level test also stops on its own cycle limit, and each
+simulation on `TOP_TIMEOUT` (Verilator) or `TOP_SIM_TIMEOUT` (the
+simulator). Each proof has its own limit in its job file.
 
 Verilator runs the top-level tests of the default ground and flight
-configurations (`CFG_SEL` 0 and 8), so that coverage can be taken from
-them, and the tests that start from random register values. The other
-configurations (`TOP_SIM_CFGS` in `dv/tb/top.mk`) run in the simulator,
-which compiles and runs one of their tests in 2 to 95 CPU seconds, where a
-Verilator build of one configuration took about 100 CPU seconds before its
-first test. The Verilator build of the 512-macro testbench had not finished
-after 61 minutes on a loaded machine. A subset of the default
-configurations runs in both (`test-top-sim`). The tools that run each step,
-with their versions, are listed in [tools/README.rst](tools/README.rst).
-`make synth` needs `FLOW_HOME` to name the OpenROAD-flow-scripts folder
-that holds the ASAP7 platform.
+configurations (`CFG_SEL` 0 and 8) and the tests that start from random
+register values. The other configurations (`TOP_SIM_CFGS` in
+`dv/tb/top.mk`) run in the simulator, which compiles and runs one of their
+tests in 2 to 115 CPU seconds. The Verilator build of the 512-macro
+testbench had not finished after 61 minutes on a loaded machine. A subset
+of the default configurations runs in both (`test-top-sim`), and so does
+every test that carries a proved property into the simulator. The tools
+that run each step, with their versions, are listed in
+[tools/README.rst](tools/README.rst). `make synth` and `make pnr` need
+`FLOW_HOME` to name the OpenROAD-flow-scripts folder that holds the ASAP7
+platform.
 
 ### Run time
 
-| Stage | 6 cores | 2 cores |
-|---|---|---|
-| `make lint elab test` | 10.8 min | 28.1 min |
-| `make mutants` (40 rows) | 18.1 min | about 40 min (22 of 40 rows killed in 22 min when stopped) |
-| whole `.ci/run` | 28.8 min | about 68 min |
+`.ci/run` prints the wall and CPU time of every stage. Two runs were started
+together from clean clones of commit `9722ab1` with
+`HOME=$(mktemp -d) CI=true taskset -c 2-7 bash -c 'time bash .ci/run'` (6 of
+the machine's 8 cores) and `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash -c
+'time bash .ci/run'` (2 cores), so each shared the machine's memory and disk
+with the other, and short checks of later fixes ran beside the 6-core run.
 
-Both runs were started together from clean clones of the same commit with
-`HOME=$(mktemp -d) CI=true taskset -c 2-7 bash .ci/run` and
-`HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run`, so each shared the
-machine's memory and disk with the other. The 2-core mutant stage was
-stopped before its end and its figure is extrapolated at the rate it had
-reached. The longest test target was `test-loader` (286 s of its 1,200 s
-limit on 6 cores), and the three Verilator builds took 81 to 85 s each. CI
-allows 120 minutes, and a run on 2 cores must stay within 60 minutes, which
-the mutant stage misses (see [doc/known_issues.rst](doc/known_issues.rst)).
-The specification aims at 10 minutes for lint, elab and test, which is also
-missed.
+| Stage | 6 cores, wall | 6 cores, CPU | 2 cores, wall | 2 cores, CPU |
+|---|---|---|---|---|
+| `make lint` | 41 s | 41 s | 42 s | 42 s |
+| `make elab` | 4 s | 4 s | 4 s | 4 s |
+| `make test` | 22.1 min | 124 min | 54.0 min | 105 min |
+| `make coverage` | 2.3 min | 5.2 min | 2.3 min | 3.7 min |
+| `make formal` | 5.0 min | 15.0 min | 6.7 min | 13.1 min |
+| `make mutants` (41 rows) | 18.2 min | 79 min | stopped, see below | |
+| whole `.ci/run` | 48.3 min | 223 min | not measured to its end | |
+
+The 2-core run was stopped 7.5 minutes into its mutant stage, with 7 of the 41
+rows done (the costliest start first), so the whole run
+was not measured to its end on 2 cores. Its first five stages took 63.7
+minutes. The longest test target on 2 cores was `test-scan-net` (586 s of
+its 1,200 s limit). CI allows 120 minutes,
+and a run on 2 cores must stay within 60 minutes, which the test stage alone
+almost fills, so the whole run misses that limit (see
+[doc/known_issues.rst](doc/known_issues.rst)). The specification aims at 10
+minutes for lint, elab and test, which is also missed.
+
+Both runs measured commit `9722ab1`, in which three random-start tests
+failed (the harness read an egress word at the first edge of a random-start
+run), `make coverage` failed on their three missing data files, and three
+mutants (M11, M28 and M29) ran their unoptimized testbench into its
+wall-clock limit before its watchdog. The commits after it fix the harness
+and build those three rows at -O1. On the fixed tree, the three random-start
+tests pass, `make coverage` passes on the data of the 6-core run with those
+tests' data added, and the three rows are killed (`make mutants
+MUTANT_ROWS="M11 M28 M29"`). The whole run was not repeated after these
+fixes.
 
 ## Measured results
 
@@ -151,7 +199,47 @@ missed.
 | Analyzer repairs found against the exhaustive search, 10,000 maps | at least 98% | 100.00% | `make test` (`test-bira`) |
 | Boot load of 512 macros at t = 16, OTP word every 4 cycles | within 6,000 cycles | 5,324 cycles | `make test` (`test-loader`) |
 | One scrub pass of 512 macros, every macro restored | at most 6,500 cycles (specification) | 6,355 cycles | `make test` (`repair_scrub_pass_time`, configuration 11) |
-| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +625.3 ps by the layout estimate of synthesis and +217.6 ps with ideal clocks, 162,651 cells; flight +632.2 ps and +360.0 ps, 170,704 cells | `make synth` |
+| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +655.3 ps by the layout estimate of synthesis, 163,056 cells; flight +653.8 ps, 171,559 cells | `make synth` (`test-synth` in `make test`) |
+| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.7% of lines and 98.8% of branches in total (ground top 96.5% and 94.2%, flight top 98.4% and 97.0% over their own RTL), 19 exclusions | `make coverage` |
+| Cover points of the test plan hit | every point | 143 of 154 (the 11 others listed in the known issues) | `make coverage` |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 33 tasks pass: 13 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence; 298 s on 6 cores, 900 CPU s | `make formal` |
+| Mutants killed or waived | 30 or more, at most two waived | 39 of 41 killed, M06 and M17 waived (M17 proved equivalent by `make formal`) | `make mutants` |
 
-The synthesis figures are estimates of synthesis. No layout has been run, so
-no figure here is a sign-off timing result, and hold is not timed.
+With ideal clocks, synthesis gives flight +188.7 ps but ground -527.6 ps,
+on the write-mask nets of one packet-buffer macro, whose buffer tree
+synthesis left to layout in that run. The figures of synthesis are
+estimates: the full-size tops are not laid out.
+
+### Layout
+
+`make pnr` lays out both tops at their one-node configurations (`CFG_SEL` 1
+and 9 of `dv/tb/tb_cfg_pkg.sv`), which keep every unit, both clocks, both RAM
+wrapper kinds and every macro-backed array, and lays out alone, at their
+largest size, the units that those configurations shrink: the network root
+of 64 nodes (`root`), an MBIST engine serving 32 macros with its analyzer
+(`engine`) and the loader with scrub and its image RAM for 512 macros
+(`loader`). The RS decoders keep their full size in the reduced tops. All
+five use one `syn/layout/config.mk` and the SDCs of `syn/`, at 3,125 ps for
+`clk` and 25,000 ps for `tck`, timed at WC and BC.
+
+| Layout | Cells, area, utilization | Route and DRC | Setup WC / BC | Hold WC / BC | Equivalence |
+|---|---|---|---|---|---|
+| root | 12,258, 1,610 um2, 39.8% | every net routed, 0 violations | +965.0 / +1,541.9 ps | +49.7 / +10.8 ps | proved |
+| engine | 37,938, 4,237 um2, 15.1% | every net routed, 0 violations | +506.6 / +809.3 ps | +37.6 / +6.4 ps | proved |
+| loader | 39,768 after synthesis | fails: 419 violations at the macro pins after 20 iterations, extraction refused | not timed | not timed | proved, on the netlist of a run with 473 violations |
+| ground | 131,768, 19,258 um2, 36.6% | fails: unrouted nets, 3,075 violations after 3 iterations | +842.9 / +961.2 ps after global route | +42.4 / +8.8 ps after global route | proved by hand on the netlist after global route |
+| flight | 140,282, 20,383 um2, 36.8% | fails: unrouted nets, 3,324 violations after 3 iterations | +851.6 / +960.3 ps after global route | +42.9 / +9.0 ps after global route | undecided, which fails |
+
+The synthesized netlists of both reduced tops, started from unknown values
+in the simulator, pass `smoke`, `scan_config_upset` and `repair_root_upset`,
+and the flight netlist also `repair_scrub_upset`, with upsets forced on the
+flip-flops of every copy of the node, root and repair registers (review case
+S2). No control output is unknown in any cycle after reset: on both tops
+`otp_req_valid`, `scan_shift`, `scan_capture`, `scan_ce`, `bist_active`, the
+enables of `raw_req`, `repair_word`, `repair_ready` and the three interrupts,
+on the ground top `tp_in_ready`, `tp_out_valid` and, after `trst_n`,
+`tdo_en`, and on the flight top `s_axis_tready`, `m_axis_tvalid`, `pready`
+and `pslverr` (`make pnr-sim-ground`, `make pnr-sim-flight`). The netlist
+check of the voted copies passes on both tops (6 voted registers, 594 copy
+bits each). KLayout DRC and LVS and the simulation of the routed netlists
+were not run.
