@@ -40,9 +40,9 @@ it.
        took 48.3 minutes and 223 CPU minutes, against an aim of 30 minutes
        on 8. The coverage instrumentation of every Verilator build, the
        512-macro tests in the simulator (about 35 CPU minutes) and the
-       mutant copies are the largest shares. This session's reductions
-       (compiler cache, mutants stopped at their first kill, narrower
-       builds) were the second attempt at this figure. The specification's
+       mutant copies are the largest shares. The compiler cache, mutants
+       stopped at their first kill and narrower builds were the second
+       attempt at this figure. The specification's
        aim of 10 minutes for lint, elab and test is also missed.
    * - Layout of the RAM macros (``make pnr``)
      - The router cannot clear the metal-4 spacing violations at the pin edge
