@@ -45,7 +45,7 @@ sim_run_dpi = $(SIMULATOR) sim --threads $(SIM_THREADS) -f $(1) --top $(3) --see
   -sv_lib $(basename $(2)) -GCFG_SEL=$(5) $(6)
 
 # Every tool that the CI targets call
-CI_TOOLS := verilator slang verible-verilog-format $(SIMULATOR) $(SYNTHESIS) python3 shuf
+CI_TOOLS := verilator verilator_coverage lcov slang verible-verilog-format $(SIMULATOR) $(SYNTHESIS) python3 shuf
 
 .PHONY: check-tools
 check-tools:
