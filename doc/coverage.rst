@@ -238,8 +238,8 @@ on this data set, so every line that they hold is also reached by a
 Verilator build.
 
 On the full data set, ``make coverage`` took 5.2 CPU minutes from a build
-folder without the converted points (4 min 55 s user and 14 s system, on a
-machine at a load of about 35), of which the conversion of the ten
+folder without the converted points (4 min 55 s user and 14 s system, on the
+shared 8-core machine while other builds ran), of which the conversion of the ten
 configurations took about 4.1 and the merge, the summaries and the checks
-1.1. The script alone took 0.4 CPU minutes on the same data.
+1.1. The former script took 0.4 CPU minutes for that part on the same data.
 
