@@ -25,6 +25,7 @@ module cpn_resp_merger
   localparam int unsigned READ_LATENCY = 6;
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned DESC_DEPTH = 8;
+  localparam int unsigned PEND_DEPTH = 1;
   localparam logic [LEN_W-1:0] PORT_LIMIT = LEN_W'(MAX_PAYLOAD_WORDS);
   localparam logic [LEN_W-1:0] MAILBOX_LIMIT = LEN_W'(192);
 
@@ -73,8 +74,7 @@ module cpn_resp_merger
   logic                                  pend_ready;
   logic            [      PATTERN_W-1:0] pend_pattern;
   // verilator lint_off UNUSEDSIGNAL
-  // Root pacing bounds the queue, an assertion checks it
-  logic            [                2:0] pend_count;
+  logic            [$clog2(PEND_DEPTH+1)-1:0] pend_count;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  pend_in_ready;
 
@@ -155,9 +155,13 @@ module cpn_resp_merger
     for (int i = 1; i < NET_LOG_LATENCY; i++) delay_pattern[i] <= delay_pattern[i-1];
   end
 
+  // One entry is enough. The root starts a pattern only once the logs of the
+  // pattern two before are read, so a marker waits only while the merger reads
+  // the pattern before it, and the next marker comes out of the delay line
+  // long after the merger has taken this one.
   cpn_fifo #(
       .T    (logic [PATTERN_W-1:0]),
-      .DEPTH(4)
+      .DEPTH(PEND_DEPTH)
   ) u_pending (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -479,7 +483,7 @@ module cpn_resp_merger
   );
 
   assert property (@(posedge clk) disable iff (!rst_n) delay_valid[NET_LOG_LATENCY-1] |-> pend_in_ready)
-  else $error("cpn_resp_merger: pending pattern queue overrun");
+  else $error("cpn_resp_merger: a second pattern waits, the root let it through too early");
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_in_ready)
   else $error("cpn_resp_merger: packet descriptor queue overrun");
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
