@@ -45,7 +45,11 @@ module cpn_soft_repair
   localparam int ENTRIES = 16;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int SENT_DEPTH = 8;
+  // An answer comes back exactly 2 * LEVELS + 1 cycles after its grant, so no
+  // more ADD_COLUMNs wait for one. The queue holds one more, because it takes
+  // no push while full even in the cycle an answer leaves it.
+  localparam int SENT_BOUND = 2 * LEVELS + 1;
+  localparam int SENT_DEPTH = SENT_BOUND + 1;
   localparam int SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
   localparam int COUNT_W = 8;
 
@@ -404,6 +408,8 @@ module cpn_soft_repair
   else $error("cpn_soft_repair: ADD_COLUMN queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) granted |-> sent_ready)
   else $error("cpn_soft_repair: more ADD_COLUMNs in flight than the bus latency allows");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sent_count) <= SENT_BOUND)
+  else $error("cpn_soft_repair: ADD_COLUMN waits longer than the bus latency");
   assert property (@(posedge clk) disable iff (!rst_n) answer |->
       sent_valid && rb_rsp.macro == sent_head.macro)
   else $error("cpn_soft_repair: answer without its ADD_COLUMN");
