@@ -49,7 +49,9 @@ module cpn_repair_loader
   // Buffers and counters
   localparam int RSP_DEPTH = 8;
   localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
-  localparam int LOAD_DEPTH = 4;
+  localparam int RSP_BOUND = 1;
+  localparam int LOAD_DEPTH = 3;
+  localparam int LOAD_BOUND = 1;
   localparam int LOAD_COUNT_W = $clog2(LOAD_DEPTH + 1);
   localparam int BODY_W = LEN_W + 1;
   localparam int CW_LEFT_W = RS_WORDS_W + 1;
@@ -207,6 +209,11 @@ module cpn_repair_loader
 
   // Drop the stored header words
   assign rsp_push = otp_rsp_valid && header_left == '0;
+
+  // At most one answer waits here, because the decoder takes a word in every
+  // cycle of an image, whose codewords are full but the last. The credit still
+  // counts eight entries, so that eight reads cover the OTP's latency and
+  // every answer has a place whatever the decoder does.
 
   cpn_fifo #(
       .T(logic [WORD_W-1:0]),
@@ -382,7 +389,10 @@ module cpn_repair_loader
       .read_data(ram_read_data)
   );
 
-  // Read ahead while the LOAD buffer has room for every read in flight
+  // Read ahead while the LOAD buffer has room for every read in flight. At
+  // most one LOAD waits, because only the loader is granted before
+  // repair_ready, but the count includes the RAM read in flight and the LOAD
+  // leaving in this cycle, so a LOAD in every cycle needs three entries.
   assign read_issue = phase == PHASE_APPLY && read_index != LOAD_INDEX_W'(M) &&
       (32'(load_count) + 32'(read_inflight)) < LOAD_DEPTH;
 
@@ -574,6 +584,8 @@ module cpn_repair_loader
   else $error("cpn_repair_loader: OTP response without a request");
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rsp_in_ready)
   else $error("cpn_repair_loader: OTP response buffer overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rsp_count) <= RSP_BOUND)
+  else $error("cpn_repair_loader: OTP answers wait, the decoder stalled inside an image");
   assert property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready |=>
       rb_valid && $stable(
       rb_req
@@ -599,6 +611,8 @@ module cpn_repair_loader
   else $error("cpn_repair_loader: scrub read of the image RAM met a load");
   assert property (@(posedge clk) disable iff (!rst_n) read_inflight |-> load_in_ready)
   else $error("cpn_repair_loader: LOAD buffer overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(load_count) <= LOAD_BOUND)
+  else $error("cpn_repair_loader: LOADs wait, the bus missed a grant to the loader");
   assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> !ram_write_en)
   else $error("cpn_repair_loader: image RAM read met a write");
 
