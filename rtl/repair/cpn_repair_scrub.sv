@@ -35,7 +35,11 @@ module cpn_repair_scrub
 
   localparam int M = int'(CFG.num_macros);
   localparam int INDEX_W = MACRO_W + 1;
-  localparam int RESTORE_DEPTH = 16;
+  // Size the credit to the READ round trip. A READ stays open for the bus
+  // latency and two cycles more, one is sent a cycle and none while a RESTORE
+  // waits, so only the RESTORE pushed as a READ leaves adds to the open READs.
+  localparam int RB_LATENCY = 3 + 2 * ((M <= 8) ? 0 : (M <= 64) ? 1 : 2);
+  localparam int RESTORE_DEPTH = RB_LATENCY + 3;
   localparam int RESTORE_COUNT_W = $clog2(RESTORE_DEPTH + 1);
 
   typedef enum logic [2:0] {
