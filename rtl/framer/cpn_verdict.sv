@@ -404,6 +404,11 @@ module cpn_verdict
   else $error("cpn_verdict: tail queue full");
   assert property (@(posedge clk) disable iff (!rst_n) evt_push |-> evt_fifo_ready)
   else $error("cpn_verdict: event queue full");
+  // Events queued, promised to queued packets and deferred fit the queue. A
+  // hunt event already sent still counts in its packet's reservation.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(evt_count) + 32'(evt_reserved) + 32'(abort_pending) <= EVT_DEPTH + 32'(hunt_sent))
+  else $error("cpn_verdict: more ERROR events promised than the queue holds");
   assert property (@(posedge clk) disable iff (!rst_n) verdict && verdict_has_body |-> tail_valid)
   else $error("cpn_verdict: body ended before its tail entry");
   assert property (@(posedge clk) disable iff (!rst_n)
