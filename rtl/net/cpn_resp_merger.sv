@@ -25,7 +25,6 @@ module cpn_resp_merger
   localparam int unsigned READ_LATENCY = 6;
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned DESC_DEPTH = 8;
-  localparam int unsigned PEND_DEPTH = 1;
   localparam logic [LEN_W-1:0] PORT_LIMIT = LEN_W'(MAX_PAYLOAD_WORDS);
   localparam logic [LEN_W-1:0] MAILBOX_LIMIT = LEN_W'(192);
 
@@ -73,10 +72,6 @@ module cpn_resp_merger
   logic                                  pend_valid;
   logic                                  pend_ready;
   logic            [      PATTERN_W-1:0] pend_pattern;
-  // verilator lint_off UNUSEDSIGNAL
-  logic            [$clog2(PEND_DEPTH+1)-1:0] pend_count;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                  pend_in_ready;
 
   // Pattern state
   pattern_state_e                        pattern_state;
@@ -155,25 +150,19 @@ module cpn_resp_merger
     for (int i = 1; i < NET_LOG_LATENCY; i++) delay_pattern[i] <= delay_pattern[i-1];
   end
 
-  // One entry is enough. The root starts a pattern only once the logs of the
-  // pattern two before are read, so a marker waits only while the merger reads
-  // the pattern before it, and the next marker comes out of the delay line
-  // long after the merger has taken this one.
-  cpn_fifo #(
-      .T    (logic [PATTERN_W-1:0]),
-      .DEPTH(PEND_DEPTH)
-  ) u_pending (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (delay_valid[NET_LOG_LATENCY-1]),
-      .in_ready (pend_in_ready),
-      .in_data  (delay_pattern[NET_LOG_LATENCY-1]),
-      .out_valid(pend_valid),
-      .out_ready(pend_ready),
-      .out_data (pend_pattern),
-      .count    (pend_count)
-  );
+  // Hold one pattern for the merger. The root starts a pattern only once the
+  // logs of the pattern two before are read, so a marker waits only while the
+  // merger reads the pattern before it, and the next marker comes out of the
+  // delay line long after the merger has taken this one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pend_valid <= 1'b0;
+    else if (delay_valid[NET_LOG_LATENCY-1]) pend_valid <= 1'b1;
+    else if (pend_ready) pend_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (delay_valid[NET_LOG_LATENCY-1]) pend_pattern <= delay_pattern[NET_LOG_LATENCY-1];
+  end
 
   // Take one pattern at a time
   assign pend_ready = (pattern_state == PAT_IDLE);
@@ -482,7 +471,8 @@ module cpn_resp_merger
       .count    (out_count)
   );
 
-  assert property (@(posedge clk) disable iff (!rst_n) delay_valid[NET_LOG_LATENCY-1] |-> pend_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delay_valid[NET_LOG_LATENCY-1] |-> !pend_valid || pend_ready)
   else $error("cpn_resp_merger: a second pattern waits, the root let it through too early");
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_in_ready)
   else $error("cpn_resp_merger: packet descriptor queue overrun");
