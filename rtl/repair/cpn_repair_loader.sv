@@ -50,7 +50,7 @@ module cpn_repair_loader
   localparam int RSP_DEPTH = 8;
   localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int RSP_BOUND = 1;
-  localparam int LOAD_DEPTH = 3;
+  localparam int LOAD_DEPTH = 4;
   localparam int LOAD_BOUND = 1;
   localparam int LOAD_COUNT_W = $clog2(LOAD_DEPTH + 1);
   localparam int BODY_W = LEN_W + 1;
@@ -392,7 +392,9 @@ module cpn_repair_loader
   // Read ahead while the LOAD buffer has room for every read in flight. At
   // most one LOAD waits, because only the loader is granted before
   // repair_ready, but the count includes the RAM read in flight and the LOAD
-  // leaving in this cycle, so a LOAD in every cycle needs three entries.
+  // leaving in this cycle, so a LOAD in every cycle needs three entries. The
+  // fourth stays because the FIFO's own count check is constant at three,
+  // which lint refuses.
   assign read_issue = phase == PHASE_APPLY && read_index != LOAD_INDEX_W'(M) &&
       (32'(load_count) + 32'(read_inflight)) < LOAD_DEPTH;
 
