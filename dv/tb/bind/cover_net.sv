@@ -34,15 +34,24 @@ module cpn_cover_net
   always_comb begin
     upset_now = 1'b0;
     capturing = 1'b0;
-    one_bit_apart = 1'b0;
     for (int k = 0; k < N; k++) begin
       active_now[k] = node_cfg[k].active;
       if (cfg_disagree[k]) upset_now = 1'b1;
       if (scan_capture[k]) capturing = 1'b1;
-      for (int j = 0; j < N; j++)
-      if (node_cfg[k].active && node_cfg[j].active &&
-          node_cfg[j].length_minus1 == node_cfg[k].length_minus1 + 1'b1)
-        one_bit_apart = 1'b1;
+    end
+  end
+
+  // Compare chain lengths only when the active set changes, because the pairs
+  // of a 64-node network cost more simulation time than the network itself
+  always_comb begin
+    one_bit_apart = 1'b0;
+    if (active_now != active_q) begin
+      for (int k = 0; k < N; k++) begin
+        for (int j = 0; j < N; j++)
+        if (node_cfg[k].active && node_cfg[j].active &&
+            node_cfg[j].length_minus1 == node_cfg[k].length_minus1 + 1'b1)
+          one_bit_apart = 1'b1;
+      end
     end
   end
 
@@ -109,7 +118,7 @@ bind cpn_scan_net cpn_cover_net #(
     .root_queue_full(!u_root.op_ready),
     .root_gate_closed(!u_root.gate_open && u_root.op_valid),
     .abort_send(u_root.abort_send),
-    .merger_pending_full(!u_merger.pend_in_ready),
+    .merger_pending_full(u_merger.pend_valid),
     .merger_desc_full(u_merger.pattern_state == 2'd3 && u_merger.size_vector != '0 &&
         u_merger.desc_count > 4'd3),
     .merger_out_full(!u_merger.can_issue && u_merger.emit_state != 2'd0),
