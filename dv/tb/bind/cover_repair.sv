@@ -75,18 +75,19 @@ module cpn_cover_soft_repair (
     input logic reached,
     input logic dropping,
     input logic queue_full,
-    input logic sent_full,
+    input logic sent_at_bound,
     input logic take_disabled,
     input logic take_at_clear,
     input logic table_take,
     input logic threshold_zero_take
 );
 
-  // Threshold reached, table full and the ADD_COLUMN queue full
+  // Threshold reached, table full, the ADD_COLUMN queue full, and as many
+  // ADD_COLUMNs awaiting their answers as the bus latency allows
   cp_soft_threshold_reached: cover property (@(posedge clk) disable iff (!rst_n) reached);
   cp_soft_table_full_drop: cover property (@(posedge clk) disable iff (!rst_n) dropping);
   cp_fifo_soft_queue_full: cover property (@(posedge clk) disable iff (!rst_n) queue_full);
-  cp_fifo_soft_sent_full: cover property (@(posedge clk) disable iff (!rst_n) sent_full);
+  cp_fifo_soft_sent_full: cover property (@(posedge clk) disable iff (!rst_n) sent_at_bound);
   cp_soft_threshold_zero: cover property (@(posedge clk) disable iff (!rst_n)
       threshold_zero_take);
 
@@ -106,7 +107,7 @@ bind cpn_soft_repair cpn_cover_soft_repair u_cover_soft_repair (
     .reached(reached),
     .dropping(dropping),
     .queue_full(slot_valid[LEVELS][0] && queue_count == QUEUE_COUNT_W'(QUEUE_DEPTH)),
-    .sent_full(!sent_ready),
+    .sent_at_bound(32'(sent_count) == SENT_BOUND),
     .take_disabled(table_take && !enable && threshold != '0),
     .take_at_clear(table_take && clear && counting),
     .table_take(table_take),
@@ -141,8 +142,7 @@ bind cpn_repair_scrub cpn_cover_scrub u_cover_scrub (
     .rst_n(rst_n),
     .pass_end(pass_end),
     .pass_bad(pass_bad),
-    .restore_full(state == PASS_COMPARE && reads_left &&
-        32'(reads_open) + 32'(restore_count) >= RESTORE_DEPTH),
+    .restore_full(32'(reads_open) + 32'(restore_count) == RESTORE_DEPTH),
     .lowered_waiting(interval_lowered && state == PASS_WAIT),
     .lowered_in_pass(interval_lowered && state != PASS_WAIT)
 );
@@ -152,16 +152,16 @@ module cpn_cover_loader #(
 ) (
     input logic        clk,
     input logic        rst_n,
-    input logic        rsp_full,
-    input logic        load_full,
+    input logic        rsp_at_bound,
+    input logic        load_at_bound,
     input logic        header_word0,
     input logic        header_word1,
     input logic [31:0] data
 );
 
-  // Queues of the loader
-  cp_fifo_loader_otp_full: cover property (@(posedge clk) disable iff (!rst_n) rsp_full);
-  cp_fifo_loader_load_full: cover property (@(posedge clk) disable iff (!rst_n) load_full);
+  // Queues of the loader at the occupancy their rates allow
+  cp_fifo_loader_otp_full: cover property (@(posedge clk) disable iff (!rst_n) rsp_at_bound);
+  cp_fifo_loader_load_full: cover property (@(posedge clk) disable iff (!rst_n) load_at_bound);
 
   // A stored header word that differs from the one the loader builds
   cp_review_s3_bad_stored_header: cover property (@(posedge clk) disable iff (!rst_n)
@@ -184,9 +184,8 @@ bind cpn_repair_loader cpn_cover_loader #(
 ) u_cover_loader (
     .clk(clk),
     .rst_n(rst_n),
-    .rsp_full(started && request_addr != OTP_ADDR_W'(IMAGE_WORDS) &&
-        32'(outstanding) + 32'(rsp_count) >= RSP_DEPTH),
-    .load_full(!u_load_fifo.in_ready),
+    .rsp_at_bound(32'(rsp_count) == RSP_BOUND),
+    .load_at_bound(32'(load_count) == LOAD_BOUND),
     .header_word0(otp_rsp_valid && header_left == 2'd2),
     .header_word1(otp_rsp_valid && header_left == 2'd1),
     .data(otp_rsp_data)

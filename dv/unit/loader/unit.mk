@@ -8,7 +8,7 @@ LOADER_RTL := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv 
 	rtl/common/cpn_ram_1p.sv rtl/common/cpn_ram_1r1w.sv rtl/rs/cpn_rs_gf_inv.sv \
 	rtl/rs/cpn_rs_syndrome.sv rtl/rs/cpn_rs_bm.sv rtl/rs/cpn_rs_chien.sv rtl/rs/cpn_rs_dec.sv \
 	rtl/framer/cpn_crc32.sv rtl/mem/cpn_repair_bus.sv rtl/repair/cpn_repair_scrub.sv \
-	rtl/repair/cpn_repair_loader.sv $(MACRO_SOURCES)
+	rtl/repair/cpn_repair_loader.sv $(MACRO_SOURCES) dv/tb/bind/cover_repair.sv
 # The 20 cases take about 7 CPU seconds together at -O1
 LOADER_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
 	--x-initial unique $(VERILATOR_OPT_SHORT) $(VERILATOR_JOBS) --top-module tb_loader $(LOADER_RTL) $(LOADER_DIR)/tb_loader.sv

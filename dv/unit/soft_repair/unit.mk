@@ -5,7 +5,7 @@ SOFT_BUILD ?= build/test-soft-repair
 SOFT_LOG ?= $(LOGS)/test-soft-repair.log
 SOFT_SEED ?= 5
 SOFT_RTL := rtl/common/cpn_pkg.sv rtl/common/cpn_fifo.sv rtl/mem/cpn_repair_bus.sv \
-	rtl/repair/cpn_soft_repair.sv
+	rtl/repair/cpn_soft_repair.sv dv/tb/bind/cover_repair.sv
 # The 11 cases take about 4 CPU seconds together at -O1
 SOFT_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
 	--x-initial unique $(VERILATOR_OPT_SHORT) $(VERILATOR_JOBS) --top-module tb_soft_repair $(SOFT_RTL) \
