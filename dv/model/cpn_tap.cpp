@@ -65,6 +65,20 @@ void TapDriver::shift_dr(const std::vector<bool>& bits) {
   push(false, false, false);
 }
 
+void TapDriver::shift_dr_chain(const std::vector<std::vector<bool>>& scans) {
+  // Select-DR once, then Capture-DR, Shift-DR and Update-DR for each scan
+  push(true, false, false);
+  for (size_t scan = 0; scan < scans.size(); ++scan) {
+    const std::vector<bool>& bits = scans[scan];
+    push(false, false, false);
+    push(false, false, false);
+    for (size_t i = 0; i < bits.size(); ++i) push(i + 1 == bits.size(), bits[i], true);
+    push(true, false, false);
+    // Select-DR for the next scan, or Run-Test/Idle after the last
+    push(scan + 1 < scans.size(), false, false);
+  }
+}
+
 void TapDriver::run_idle(int cycles) {
   for (int i = 0; i < cycles; ++i) push(false, false, false);
 }

@@ -42,6 +42,8 @@ class TapDriver {
   void reset_to_idle();  // five cycles with TMS high, then Run-Test/Idle
   void shift_ir(uint32_t value, int bits);
   void shift_dr(const std::vector<bool>& bits);
+  // DR scans from Update-DR straight to the next Capture-DR, then Run-Test/Idle
+  void shift_dr_chain(const std::vector<std::vector<bool>>& scans);
   void run_idle(int cycles);
   // Samples of every shift queued since the last take, in order
   std::vector<bool> take_samples();

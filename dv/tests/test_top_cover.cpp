@@ -223,6 +223,64 @@ CPN_TEST(cover_tck_stop_trst) {
   h.set_ingress_valid_probability(1.0);
 }
 
+// REG_ACCESS scans chained from Update-DR straight to the next Capture-DR, so a capture
+// can come before the result of the request just before it. Every result comes back
+// once, unchanged and in request order, and none is lost.
+CPN_TEST(cover_tap_back_to_back) {
+  if (!h.check(!h.flight(), "the TAP exists in the ground build only")) return;
+  h.set_watchdog(400000);
+  h.tap().reset_to_idle();
+  h.tap().shift_ir(TAP_IR_REG_ACCESS, TAP_IR_BITS);
+  h.tap_wait();
+  h.tap().take_samples();
+
+  const std::vector<uint32_t> addresses = {REG_ID, REG_CTRL, REG_ID, REG_CTRL, REG_ID, REG_CTRL};
+  std::vector<uint32_t> expected;
+  std::vector<std::vector<bool>> scans;
+  for (uint32_t address : addresses) {
+    expected.push_back(address == REG_ID ? h.cfg().idcode : ctrl_value(false, 16));
+    uint64_t shifted = (static_cast<uint64_t>(address & 0xFFF) << 32) | (1ull << 45);
+    scans.push_back(TapDriver::to_bits(shifted, TAP_REG_ACCESS_BITS));
+  }
+
+  h.info("%zu read requests in chained scans", scans.size());
+  h.tap().shift_dr_chain(scans);
+  h.tap_wait();
+  std::vector<bool> samples = h.tap().take_samples();
+  std::vector<RegResult> results;
+  int misses = 0;
+  for (size_t scan = 0; scan < scans.size(); ++scan) {
+    uint64_t value = TapDriver::from_bits(samples, scan * TAP_REG_ACCESS_BITS, TAP_REG_ACCESS_BITS);
+    RegResult result;
+    result.data = static_cast<uint32_t>(value);
+    result.done = (value >> 32) & 1;
+    result.error = (value >> 33) & 1;
+    result.lost = (value >> 34) & 1;
+    result.zero_bits = value >> 35;
+    h.check(!result.lost && result.zero_bits == 0, "scan %zu: lost %d, zero bits %llx", scan,
+            result.lost, static_cast<unsigned long long>(result.zero_bits));
+    if (result.done) results.push_back(result);
+    else ++misses;
+  }
+  h.info("%zu results taken in the chained scans, %d captures found none", results.size(),
+         misses);
+
+  h.info("the remaining results by polling");
+  while (results.size() < expected.size()) {
+    RegResult result = tap_poll(h, 20);
+    if (!h.check(result.done, "result %zu never arrived", results.size())) return;
+    h.check(!result.lost, "result %zu reports lost", results.size());
+    results.push_back(result);
+  }
+  RegResult extra = tap_capture(h, false, 0);
+  h.check(!extra.done, "no result beyond the %zu requests", expected.size());
+  for (size_t i = 0; i < expected.size(); ++i) {
+    h.check(!results[i].error && results[i].data == expected[i],
+            "result %zu: error %d data %08x, expected %08x", i, results[i].error, results[i].data,
+            expected[i]);
+  }
+}
+
 // A TAP request whose Update-DR finds the clk side in reset is dropped, and the next
 // capture shows lost
 CPN_TEST(cover_tap_request_in_reset) {
