@@ -67,14 +67,12 @@ it.
        reset synchronizer under its control rule. It was not rerun with the
        control rule off.
    * - Cover points of the test plan
-     - 143 of the 154 points of ``doc/test_plan.rst`` are hit. The 11 listed
-       in ``dv/coverage/known_unhit.txt`` with their reasons are not. Nine
-       are FIFOs whose credit or rate rules keep them from filling, or that
-       fill only at 64 hosts or 512 macros, which run in the simulator,
-       where no coverage is counted. The other two are the splits of a
-       pattern's log over several FAIL_LOG packets (review cases R11 and
-       R12), which also need 64 hosts and are checked by ``scan_64_overflow``
-       and ``mbx_fail_log`` in the simulator.
+     - Two points of ``doc/test_plan.rst``, listed in
+       ``dv/coverage/known_unhit.txt``, are not hit by any test. The verdict
+       stage's body queue has no bound below its depth derived yet, and no
+       test fills it. Its ERROR event queue can fill only when an ABORTED
+       report is deferred while a hunting packet is admitted at a stopped
+       egress, which no test makes.
 
 Weaknesses
 ----------

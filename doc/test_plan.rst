@@ -62,6 +62,10 @@ point by its label.
 In the tables, a test is named with the configuration it runs in (``cfg0`` is
 the ground build, ``cfg8`` the flight build). Where several tests hit a point,
 the table names the test written for it, or else one of the tests that hit it.
+The scan network, loader and soft-repair unit testbenches also compile the bind
+files of their units, so their runs count the points of those units. They hit
+the points that need 64 hosts or 512 macros, which only the simulator runs at
+the top.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -277,7 +281,7 @@ Every repair-bus operation with each of its answers. ``RB_NO_MACRO`` is not list
 Ports and queues under backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port under backpressure and each queue of the design full. A queue counts as full when its producer sees its ready low.
+Each port under backpressure and each queue of the design full. A queue counts as full when its producer sees its ready low. A queue that a credit or rate rule keeps below its depth is covered at the bound that the rule gives instead, and an assertion checks that its occupancy never exceeds that bound. The bounds are given in the table.
 
 .. list-table::
    :header-rows: 1
@@ -326,8 +330,8 @@ Each port under backpressure and each queue of the design full. A queue counts a
      - Verdict stage: body queue full
      - Not reached (known miss). The verdict stage takes one body word per cycle, as fast as the decoder or the bypass delivers them, and falls behind only by its two header cycles per packet.
    * - ``cp_fifo_verdict_event_full``
-     - Verdict stage: ERROR event queue full
-     - Not reached (known miss). The verdict stage admits a packet only while the ERROR event queue has room for the events of every packet in flight and three spare entries, so the queue never fills.
+     - Verdict stage: ERROR event queue full (eight entries). A packet is admitted only while the queued events, the events promised to packets in flight and three more fit the queue, and the assertion checks that queued, promised and deferred events never exceed it. The queue fills only when an ABORTED report is deferred while a hunting packet is admitted at a stopped egress.
+     - Not reached (known miss). No test makes that case.
    * - ``cp_fifo_ctl_framer_full``
      - Response builder: queue of framer events full
      - ``cover_egress_stall_burst`` (cfg0)
@@ -347,11 +351,11 @@ Each port under backpressure and each queue of the design full. A queue counts a
      - Network root holds a pattern until the logs of the pattern two before are read
      - ``flight_egress_stall`` (cfg8)
    * - ``cp_fifo_merger_pending_full``
-     - Response merger: queue of pending patterns full
-     - Not reached (known miss). The root starts a pattern only once the logs of the pattern two before are read, so at most two patterns wait for the merger and its four-entry queue never fills.
+     - Response merger: a pattern waits for the merger. One register holds it, because the root starts a pattern only once the logs of the pattern two before are read, and an assertion checks that no second pattern arrives while one waits.
+     - ``test-scan-net`` (every build)
    * - ``cp_fifo_merger_desc_full``
      - Response merger: descriptor queue full
-     - Not reached (known miss). The merger holds one descriptor per packet of a pattern's log, and at the four hosts of configurations 0 and 8 every log fits one packet, so at most two descriptors wait. Configurations 3 and 10 (64 hosts) reach it in the simulator, which records no coverage.
+     - ``log_overflow_every_host_port`` (``test-scan-net``, build ``n64_b32``)
    * - ``cp_fifo_merger_out_full``
      - Response merger: output queue full
      - ``cover_egress_stall_burst`` (cfg0)
@@ -371,23 +375,23 @@ Each port under backpressure and each queue of the design full. A queue counts a
      - REG_ACCESS capture reports lost
      - ``cover_boot_reset`` (cfg0)
    * - ``cp_tap_result_fifo_full``
-     - TAP result FIFO full on the clk side
-     - Not reached (known miss). Each REG_ACCESS scan captures a result at Capture-DR before it issues a request at Update-DR, and the result returns within one scan at the specification's TCK, so the result FIFO never holds more than one result.
+     - Two results in the TAP result FIFO, seen on the clk side (four entries). Every REG_ACCESS scan captures before it updates, and with TCK at 40 MHz a result reaches the TCK side before the second capture after its request, so no more wait. Reached only by scans that go from Update-DR straight to the next Capture-DR.
+     - ``cover_tap_back_to_back`` (cfg0)
    * - ``cp_fifo_loader_otp_full``
-     - Loader: queue of OTP words full
-     - Not reached (known miss). The decoder takes one word per cycle and slows only between short codewords, and an image has at most one short codeword, so the OTP words never fill the loader's eight-word budget.
+     - Loader: one OTP word waits in its queue (eight entries). The decoder takes a word in every cycle of an image, whose codewords are all full but the last, so no more wait. The eight entries are the read-ahead credit for the OTP's latency.
+     - ``loader_clean_512`` (``test-loader``)
    * - ``cp_fifo_loader_load_full``
-     - Loader: queue of LOADs full
-     - Not reached (known miss). Before repair_ready only the loader is granted, one LOAD per cycle, as fast as the image RAM gives the words, so the LOAD queue never fills.
+     - Loader: one LOAD waits in its queue (four entries). Before repair_ready only the loader is granted, so each LOAD leaves in the cycle after it is queued. The read-ahead counts the RAM read in flight and the leaving LOAD, so one LOAD in every cycle needs three entries.
+     - ``loader_clean_512`` (``test-loader``)
    * - ``cp_fifo_scrub_restore_full``
-     - Scrub: queue of RESTOREs full
-     - Not reached (known miss). A pass must hold 16 READs or RESTOREs outstanding, which needs more than the four macros of configurations 0 and 8. Configuration 11 (512 macros) reaches it in the simulator, which records no coverage.
+     - Scrub: the open READs and the queued RESTOREs reach the queue's depth, which is the bus latency plus three (6 up to 8 macros, 8 up to 64 and 10 above). A READ stays open for the bus latency and two cycles, READs wait while a RESTORE waits, and a RESTORE pushed as a READ leaves adds one.
+     - ``loader_scrub_restore_all_512`` (``test-loader``)
    * - ``cp_fifo_soft_queue_full``
      - Soft repair: ADD_COLUMN queue full
      - ``cover_soft_repair_contention`` (cfg8)
    * - ``cp_fifo_soft_sent_full``
-     - Soft repair: queue of ADD_COLUMNs awaiting their answer full
-     - Not reached (known miss). An ADD_COLUMN is answered 3 + 2K cycles after its grant, at most seven cycles, so fewer than eight are ever waiting for their answers.
+     - Soft repair: as many ADD_COLUMNs await their answers as the bus latency allows (3 up to 8 macros, 5 up to 64 and 7 above), one per cycle of the latency. The queue has one entry more, because it takes no push while full even in the cycle an answer leaves.
+     - ``cover_soft_repair_contention`` (cfg8)
 
 Resets
 ~~~~~~
@@ -583,10 +587,10 @@ Every case of the design review that a simulation can reach.
      - ``mem_mbist_fault_maps`` (cfg0)
    * - ``cp_review_r11_log_split_port``
      - R11: a pattern log split over FAIL_LOG packets to the port
-     - Not reached (known miss). A pattern's log fits one packet at the four hosts of configurations 0 and 8. Splitting needs the 64 hosts of configurations 3 and 10, where scan_64_overflow runs in the simulator, which records no coverage.
+     - ``log_overflow_every_host_port`` (``test-scan-net``, build ``n64_b32``)
    * - ``cp_review_r12_log_split_mailbox``
      - R12: a pattern log split over FAIL_LOG packets to the mailbox
-     - Not reached (known miss). A pattern's log fits one mailbox packet at the four hosts of configurations 0 and 8. Splitting needs the 64 hosts of configuration 10, where mbx_fail_log runs in the simulator, which records no coverage.
+     - ``log_overflow_every_host_mailbox`` (``test-scan-net``, build ``n64_b32``)
    * - ``cp_review_r12_mailbox_overrun``
      - R12: a push to a mailbox packet that already holds 256 words
      - ``mbx_limits`` (cfg0)
@@ -679,6 +683,11 @@ specification.
      - An access in the first TCK cycle after ``trst_n``, a result kept through
        Test-Logic-Reset reached with TMS, and a queued result discarded by
        ``trst_n``
+   * - ``cover_tap_back_to_back``
+     - cfg0
+     - Six REG_ACCESS reads in scans that go from Update-DR straight to the
+       next Capture-DR. Every result comes back once, in request order, with
+       the register's value, and none is lost
    * - ``cover_tap_request_in_reset``
      - cfg0
      - A request shifted in while ``rst_n`` is low is dropped and reported as
