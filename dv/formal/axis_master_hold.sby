@@ -13,12 +13,14 @@ prove: abc pdr
 cover: smtbmc boolector
 
 [script]
-exec -expect-return 0 -- python3 strip_concurrent.py cpn_axis_master.sv
-read_slang --top axis_master_hold cpn_pkg.sv cpn_axis_master.sv axis_master_hold.sv
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_crc32.sv cpn_egress_close.sv cpn_axis_master.sv
+read_slang --top axis_master_hold cpn_pkg.sv cpn_crc32.sv cpn_egress_close.sv cpn_axis_master.sv axis_master_hold.sv
 prep -top axis_master_hold
 
 [files]
 dv/formal/strip_concurrent.py
 rtl/common/cpn_pkg.sv
+rtl/framer/cpn_crc32.sv
+rtl/port/cpn_egress_close.sv
 rtl/port/cpn_axis_master.sv
 dv/formal/axis_master_hold.sv

@@ -238,6 +238,16 @@ package cpn_pkg;
         hdr.crc8 == cpn_crc8(hdr[63:8]);
   endfunction
 
+  // RS flag of a header, read from its word 0 as the word goes by on a port.
+  // Only the flag of the header is read.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic cpn_hdr_word0_rs(input logic [WORD_W-1:0] word0);
+    cpn_hdr_t hdr;
+    hdr = cpn_hdr_t'({word0, WORD_W'(0)});
+    return hdr.rs;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic cpn_type_is_ingress(input logic [3:0] ptype);
     return ptype inside {PKT_STREAM, PKT_CONFIG, PKT_REPAIR, PKT_MBIST, PKT_CONTROL};
   endfunction

@@ -78,7 +78,7 @@ bind cpn_top_ground cpn_cover_ground u_cover_ground (
     .tp_out_valid(tp_out_valid),
     .tp_out_ready(tp_out_ready),
     .rx_stage_full(!u_port.rx_stage_ready),
-    .tx_stage_full(u_port.skid_valid)
+    .tx_stage_full(u_port.u_egress.skid_valid)
 );
 
 module cpn_cover_tap (

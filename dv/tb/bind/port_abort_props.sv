@@ -206,6 +206,24 @@ module cpn_apb_if_answer_props (
 
 endmodule
 
-bind cpn_axis_master cpn_axis_master_abort_props u_abort_props (.*);
-bind cpn_port_ground cpn_port_ground_abort_props u_abort_props (.*);
+bind cpn_axis_master cpn_axis_master_abort_props u_abort_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tlast(m_axis_tlast),
+    .load_word(u_egress.load_word),
+    .load_close(u_egress.load_close)
+);
+bind cpn_port_ground cpn_port_ground_abort_props u_abort_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tp_out_valid(tp_out_valid),
+    .tp_out_ready(tp_out_ready),
+    .tp_out_data(tp_out_data),
+    .tx_abort(tx_abort),
+    .load_word(u_egress.load_word),
+    .load_close(u_egress.load_close)
+);
 bind cpn_apb_if cpn_apb_if_answer_props u_answer_props (.*);

@@ -2,7 +2,8 @@ UNIT_TESTS += test-flight-port
 
 FLIGHT_PORT_BUILD := build/test-flight-port
 FLIGHT_PORT_SOURCES := rtl/common/cpn_pkg.sv rtl/common/cpn_fifo.sv rtl/port/cpn_axis_slave.sv \
-  rtl/port/cpn_axis_master.sv rtl/regs/cpn_apb_if.sv dv/unit/flight_port/tb_flight_port.sv
+  rtl/framer/cpn_crc32.sv rtl/port/cpn_egress_close.sv rtl/port/cpn_axis_master.sv \
+  rtl/regs/cpn_apb_if.sv dv/unit/flight_port/tb_flight_port.sv
 FLIGHT_PORT_SEED ?= 1
 COVERAGE_RUNS += test-flight-port.main.$(FLIGHT_PORT_SEED)
 
