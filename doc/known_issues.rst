@@ -181,8 +181,3 @@ Weaknesses
        ``mem_repair_upset`` makes 23 of the 30 upsets it requires, in the
        RTL and in the netlist alike, because its traffic scales with the
        macro count.
-   * - MBIST length rule in two places
-     - The dispatcher and the MBIST unit both check the length of an MBIST
-       packet against its command, the dispatcher for the ``ERR_REFUSED``
-       count and the unit for the refusal itself. The unit and top tests of
-       the refusal would fail if the two drifted apart.

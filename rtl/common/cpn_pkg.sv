@@ -610,6 +610,29 @@ package cpn_pkg;
     logic                            down;
   } cpn_march_elem_t;
 
+  // Command word (word 0) of an MBIST packet
+  typedef struct packed {
+    logic [7:0]              reserved;
+    logic [ELEM_INDEX_W-1:0] elements_minus1;
+    logic                    load;
+    logic                    apply;
+    logic                    repaired;
+    logic                    serial;
+    logic [15:0]             engine_mask;
+  } cpn_mbist_head_t;
+
+  // An MBIST packet carries two words, or three plus one per element with
+  // load set. Takes the first beat of the packet, of which only the length,
+  // the empty flag and the load fields of the command are read.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic cpn_mbist_length_ok(input cpn_pkt_beat_t beat);
+    cpn_mbist_head_t head;
+    head = cpn_mbist_head_t'(beat.data);
+    return !beat.empty && beat.desc.length ==
+        (head.load ? LEN_W'(head.elements_minus1) + LEN_W'(3) : LEN_W'(2));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Run command of one engine
   typedef struct packed {
     logic                         serial;

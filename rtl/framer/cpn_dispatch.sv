@@ -237,32 +237,14 @@ module cpn_dispatch
     end
   end
 
-  // MBIST command word
-  typedef struct packed {
-    logic [7:0]              reserved;
-    logic [ELEM_INDEX_W-1:0] elements_minus1;
-    logic                    load;
-    logic                    apply;
-    logic                    repaired;
-    logic                    serial;
-    logic [15:0]             engine_mask;
-  } mbist_command_t;
-
-  // Only the load fields of the command are read
-  // verilator lint_off UNUSEDSIGNAL
-  mbist_command_t             mbist_command;
-  // verilator lint_on UNUSEDSIGNAL
-  logic           [LEN_W-1:0] mbist_length;
-  logic                       mbist_head_length_ok;
-  logic                       mbist_length_ok_held;
-  logic                       mbist_length_ok;
+  // MBIST length check
+  logic mbist_head_length_ok;
+  logic mbist_length_ok_held;
+  logic mbist_length_ok;
 
   // The MBIST unit answers a packet of the wrong length with ERROR REFUSED
-  // itself, so check the length here as well to count it with the refusals
-  assign mbist_command = mbist_command_t'(in_beat.data);
-  assign mbist_length = mbist_command.load ?
-      LEN_W'(mbist_command.elements_minus1) + LEN_W'(3) : LEN_W'(2);
-  assign mbist_head_length_ok = !in_beat.empty && in_beat.desc.length == mbist_length;
+  // itself, so apply its length rule here as well to count it with the refusals
+  assign mbist_head_length_ok = cpn_mbist_length_ok(in_beat);
   assign mbist_length_ok = in_beat.sop ? mbist_head_length_ok : mbist_length_ok_held;
 
   always_ff @(posedge clk or negedge rst_n) begin

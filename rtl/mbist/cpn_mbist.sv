@@ -42,17 +42,6 @@ module cpn_mbist
   localparam int unsigned RESULT_WORDS = 4;
   localparam int unsigned ENGINE_INDEX_W = (E > 1) ? $clog2(E) : 1;
 
-  // Command word
-  typedef struct packed {
-    logic [7:0]              reserved;
-    logic [ELEM_INDEX_W-1:0] elements_minus1;
-    logic                    load;
-    logic                    apply;
-    logic                    repaired;
-    logic                    serial;
-    logic [15:0]             engine_mask;
-  } command_t;
-
   typedef enum logic [0:0] {
     P_HEAD,
     P_BODY
@@ -60,10 +49,10 @@ module cpn_mbist
 
   // Packet parse
   parse_state_e                           parse_state;
-  command_t                               head;
+  cpn_mbist_head_t                        head;
   // The reserved bits of the command are ignored
   // verilator lint_off UNUSEDSIGNAL
-  command_t                               command;
+  cpn_mbist_head_t                        command;
   // verilator lint_on UNUSEDSIGNAL
   logic                                   length_ok;
   logic                                   head_length_ok;
@@ -131,9 +120,8 @@ module cpn_mbist
   int                                     rb_index;
 
   // Decide whether the head word may enter
-  assign head = command_t'(pkt.data);
-  assign head_length_ok = !pkt.empty &&
-      pkt.desc.length == (head.load ? LEN_W'(head.elements_minus1) + LEN_W'(3) : LEN_W'(2));
+  assign head = cpn_mbist_head_t'(pkt.data);
+  assign head_length_ok = cpn_mbist_length_ok(pkt);
 
   always_comb begin
     all_idle = 1'b1;
