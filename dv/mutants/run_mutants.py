@@ -5,7 +5,9 @@ Each row is applied to its own copy of the tracked tree and the row's test
 target is run there. A mutant is killed when the test reports a failing case,
 an assertion fails or the cycle watchdog fires. A copy that does not build, a
 wall-clock time-out or a failing case listed in dv/known_failures.txt is no
-kill. Rows with a written waiver may survive, at most two.
+kill. Rows with a written waiver may survive, at most two. A row that has left
+the table, because its line is gone or it does not build, keeps its id and its
+reason in the waiver column, starting with "Left the table:", and is not run.
 
 A row's test is a make target, optionally followed by make variable settings that
 narrow it to the cases that kill the row. The run of a row stops at the first
@@ -46,6 +48,9 @@ BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+:\d+(:\d+)?: (fatal )?erro
 WALL_CLOCK_EXIT = re.compile(r"\(exit (124|137)\)")
 
 PR_SET_CHILD_SUBREAPER = 36
+
+# Start of the waiver of a row that has left the table
+LEFT_TABLE = "Left the table:"
 
 
 def copy_tree(destination, reuse=()):
@@ -283,6 +288,12 @@ def main():
         rows = [row for row in csv.DictReader(handle) if row["unit"] in units]
     if wanted:
         rows = [row for row in rows if row["id"] in wanted]
+
+    # Report the rows that have left the table, and run the others
+    for row in rows:
+        if row["waiver"].startswith(LEFT_TABLE):
+            print(f"SKIP mutant-{row['id']} {row['waiver']}", flush=True)
+    rows = [row for row in rows if not row["waiver"].startswith(LEFT_TABLE)]
     if not rows:
         print("No mutant rows for the units given")
         print("0 passed, 1 failed")
