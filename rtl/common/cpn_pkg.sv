@@ -238,6 +238,16 @@ package cpn_pkg;
         hdr.crc8 == cpn_crc8(hdr[63:8]);
   endfunction
 
+  // RS flag of a header, read from its word 0 as the word goes by on a port.
+  // Only the flag of the header is read.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic cpn_hdr_word0_rs(input logic [WORD_W-1:0] word0);
+    cpn_hdr_t hdr;
+    hdr = cpn_hdr_t'({word0, WORD_W'(0)});
+    return hdr.rs;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic cpn_type_is_ingress(input logic [3:0] ptype);
     return ptype inside {PKT_STREAM, PKT_CONFIG, PKT_REPAIR, PKT_MBIST, PKT_CONTROL};
   endfunction
@@ -599,6 +609,29 @@ package cpn_pkg;
     logic [2:0]                      ops_minus1;
     logic                            down;
   } cpn_march_elem_t;
+
+  // Command word (word 0) of an MBIST packet
+  typedef struct packed {
+    logic [7:0]              reserved;
+    logic [ELEM_INDEX_W-1:0] elements_minus1;
+    logic                    load;
+    logic                    apply;
+    logic                    repaired;
+    logic                    serial;
+    logic [15:0]             engine_mask;
+  } cpn_mbist_head_t;
+
+  // An MBIST packet carries two words, or three plus one per element with
+  // load set. Takes the first beat of the packet, of which only the length,
+  // the empty flag and the load fields of the command are read.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic cpn_mbist_length_ok(input cpn_pkt_beat_t beat);
+    cpn_mbist_head_t head;
+    head = cpn_mbist_head_t'(beat.data);
+    return !beat.empty && beat.desc.length ==
+        (head.load ? LEN_W'(head.elements_minus1) + LEN_W'(3) : LEN_W'(2));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Run command of one engine
   typedef struct packed {
