@@ -278,26 +278,27 @@ with ``sby`` alone, with their cover tasks in the same figure.
    * - The flight master holds TVALID, TDATA and TLAST until TREADY, through
        every port abort, starts no packet without its first word, and closes
        a cut packet with TLAST away from the header's last word
-     - ``axis_master_hold``: ``cpn_axis_master``
+     - ``axis_master_hold``: ``cpn_axis_master`` with its ``cpn_egress_close``
      - packets of 1 to 7 words, 4 packet numbers, reset at any cycle
      - unbounded
      - abc pdr
      - 52 s; cover included
      - pass
-     - the assertions of ``cpn_axis_master``;
+     - the assertions of ``cpn_axis_master`` and ``cpn_egress_close``;
        ``dv/tb/bind/port_abort_props.sv``: ``axis_packet_starts_whole``,
        ``axis_tlast_at_header_end``, ``axis_cut_misses_header_end``
      - ``pkt_port_abort`` (configuration 8)
    * - The ground egress port holds valid and data until ready, through every
        port abort, starts no packet without its first word, and fills a cut
        response to its length
-     - ``ground_egress_hold``: ``cpn_port_ground`` with its FIFO and CRC
+     - ``ground_egress_hold``: ``cpn_port_ground`` with its FIFO, CRC and
+       ``cpn_egress_close``
      - as above, with an RS flag per packet
      - unbounded
      - abc pdr
      - 344 s; cover included
      - pass
-     - the assertions of ``cpn_port_ground``;
+     - the assertions of ``cpn_port_ground`` and ``cpn_egress_close``;
        ``dv/tb/bind/port_abort_props.sv``: ``ground_packet_starts_whole``,
        ``ground_fill_to_length``
      - ``pkt_port_abort`` (configuration 0)
