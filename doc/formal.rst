@@ -254,7 +254,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``merger_order``: ``cpn_resp_merger``, two ``cpn_host_log``
      - 2 hosts, log depth 2, one pattern
      - 37 cycles (bmc), the first pattern's log from marker to last word
-     - smtbmc boolector
+     - smtbmc bitwuzla (cover: boolector)
      - 394 s; cover 45 s
      - pass
      - ``dv/tb/bind/merger_order_props.sv``: ``merger_packet_start``,
