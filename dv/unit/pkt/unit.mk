@@ -17,21 +17,24 @@ COVERAGE_RUNS += test-pkt.ground.$(PKT_SEED) test-pkt.flight.$(PKT_SEED)
 # Both builds run their cases in about a second at -O1
 PKT_OPT = $(VERILATOR_OPT_SHORT)
 
+# Builds to make and run, both unless one case of one build is wanted
+PKT_BUILDS ?= ground flight
+
 .PHONY: test-pkt
 test-pkt:
 	@mkdir -p $(PKT_BUILD) build/logs $(COVERAGE_DATA)
-	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	$(if $(filter ground,$(PKT_BUILDS)),verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  --top-module tb_pkt -Mdir $(PKT_BUILD) $(VERILATOR_JOBS) $(COVERAGE_VERILATOR_FLAGS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate.log 2>&1 || \
-	  (cat $(PKT_BUILD)/verilate.log; exit 1)
-	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	  (cat $(PKT_BUILD)/verilate.log; exit 1))
+	$(if $(filter flight,$(PKT_BUILDS)),verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  --top-module tb_pkt -Mdir $(PKT_BUILD)/flight $(VERILATOR_JOBS) $(COVERAGE_VERILATOR_FLAGS) $(PKT_OPT) -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lz +define+FLIGHT \
 	  $(PKT_SOURCES) $(PKT_CSOURCES) > $(PKT_BUILD)/verilate-flight.log 2>&1 || \
-	  (cat $(PKT_BUILD)/verilate-flight.log; exit 1)
-	set -o pipefail; ( echo "Ground build"; \
+	  (cat $(PKT_BUILD)/verilate-flight.log; exit 1))
+	set -o pipefail; ( true $(if $(filter ground,$(PKT_BUILDS)),&& echo "Ground build" && \
 	  timeout 900 $(PKT_BUILD)/Vtb_pkt +seed=$(PKT_SEED) $(PKT_ARGS) \
-	    $(call coverage_file,test-pkt.ground.$(PKT_SEED)) && \
-	  echo "Flight build" && \
+	    $(call coverage_file,test-pkt.ground.$(PKT_SEED))) \
+	  $(if $(filter flight,$(PKT_BUILDS)),&& echo "Flight build" && \
 	  timeout 900 $(PKT_BUILD)/flight/Vtb_pkt +seed=$(PKT_SEED) +prefix=flight_ $(PKT_ARGS) \
-	    $(call coverage_file,test-pkt.flight.$(PKT_SEED)) ) \
+	    $(call coverage_file,test-pkt.flight.$(PKT_SEED))) ) \
 	  | tee build/logs/test-pkt.log
