@@ -39,6 +39,11 @@ LOADER_CASES := \
 	"loader_scrub_reset_in_pass_512 flight_512 clean_512 +passes=1 +reset_in_pass" \
 	"loader_scrub_lower_interval_8 flight_8 clean_8 +passes=2 +interval=1500 +lower_interval=5"
 
+# One case alone, by name, built only in its own testbench build
+LOADER_ONLY ?=
+LOADER_ONLY_BENCH = $(if $(LOADER_ONLY),$(shell printf '%s\n' $(LOADER_CASES) | \
+	awk '$$1 == "$(LOADER_ONLY)" { print $$2 }'))
+
 UNIT_TESTS += test-loader
 COVERAGE_RUNS += $(shell printf '%s\n' $(LOADER_CASES) | \
 	awk '{ print "test-loader." $$2 "." $$1 ".$(LOADER_SEED)" }')
@@ -54,6 +59,7 @@ test-loader:
 	@status=0; \
 	for pair in "ground_8 ground_512" "flight_8 flight_512"; do \
 		for bench in $$pair; do \
+			case "$(LOADER_ONLY_BENCH)" in ""|$$bench) ;; *) continue ;; esac; \
 			build=$${bench%_*}; macros=$${bench#*_}; flight=0; \
 			if [ $$build = flight ]; then flight=1; fi; \
 			$(LOADER_VERILATOR) $(COVERAGE_VERILATOR_FLAGS) -GNUM=$$macros -GFLIGHT=$$flight -Mdir $(LOADER_BUILD)/tb_$$bench \
@@ -65,6 +71,7 @@ test-loader:
 	@status=0; \
 	for entry in $(LOADER_CASES); do \
 		set -- $$entry; name=$$1; bench=$$2; image=$$3; shift 3; \
+		case "$(LOADER_ONLY)" in ""|$$name) ;; *) continue ;; esac; \
 		timeout 120 $(LOADER_BUILD)/tb_$$bench/tb_loader +name=$$name +image=$$image \
 			+dir=$(LOADER_BUILD)/images $$* \
 			+verilator+rand+reset+2 +verilator+seed+$(LOADER_SEED) \
