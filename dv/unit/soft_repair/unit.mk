@@ -28,6 +28,11 @@ SOFT_CASES := \
 	"soft_reset_mid_512 512 +threshold=3 +rate=50 +reset_mid +cycles=8000" \
 	"soft_no_image_yet_9 9 +threshold=2 +hot=90 +enable_at=4000 +cycles=8000"
 
+# One case alone, by name, built only at its own macro count
+SOFT_ONLY ?=
+SOFT_ONLY_SIZE = $(if $(SOFT_ONLY),$(shell printf '%s\n' $(SOFT_CASES) | \
+	awk '$$1 == "$(SOFT_ONLY)" { print $$2 }'))
+
 UNIT_TESTS += test-soft-repair
 COVERAGE_RUNS += $(shell printf '%s\n' $(SOFT_CASES) | \
 	awk '{ print "test-soft-repair.tb_" $$2 "." $$1 ".$(SOFT_SEED)" }')
@@ -38,7 +43,7 @@ test-soft-repair:
 	@: > $(SOFT_LOG)
 	@echo "test-soft-repair: building the testbench at $(SOFT_SIZES) macros" | tee -a $(SOFT_LOG)
 	@status=0; \
-	for macros in $(SOFT_SIZES); do \
+	for macros in $(or $(SOFT_ONLY_SIZE),$(SOFT_SIZES)); do \
 		$(SOFT_VERILATOR) $(COVERAGE_VERILATOR_FLAGS) -GNUM=$$macros -Mdir $(SOFT_BUILD)/tb_$$macros -o tb_soft_repair \
 			> $(SOFT_BUILD)/build-$$macros.log 2>&1 || status=1; \
 	done; \
@@ -47,6 +52,7 @@ test-soft-repair:
 	@status=0; \
 	for entry in $(SOFT_CASES); do \
 		set -- $$entry; name=$$1; macros=$$2; shift 2; \
+		case "$(SOFT_ONLY)" in ""|$$name) ;; *) continue ;; esac; \
 		timeout 120 $(SOFT_BUILD)/tb_$$macros/tb_soft_repair +name=$$name $$* +seed=$(SOFT_SEED) \
 			+verilator+rand+reset+2 +verilator+seed+$(SOFT_SEED) \
 			$(call coverage_file,test-soft-repair.tb_$$macros.$$name.$(SOFT_SEED)) > $(SOFT_BUILD)/run.log 2>&1; \
