@@ -160,4 +160,5 @@ test: | $(LOGS)
 mutants: | $(LOGS)
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --jobs $(JOBS) \
 	  --units "$(MUTANT_UNITS)" --rows "$(MUTANT_ROWS)" --heavy "$(MUTANT_HEAVY)" \
-	  --reuse "$(MUTANT_REUSE)" --row-args "$(MUTANT_ROW_ARGS)" $(MUTANT_MAKE_ARGS)
+	  --reuse "$(MUTANT_REUSE)" --row-args "$(MUTANT_ROW_ARGS)" $(MUTANT_CASE_RUNS) \
+	  $(MUTANT_MAKE_ARGS)

@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from a fixed random source, half from control
 logic and half from the rest, and each drawn line gets the first operator of
-OPERATORS that applies to its right-hand side. Rows are only ever added.
+OPERATORS that applies to its right-hand side. Rows are only ever added. A drawn
+row leaves the case and removed columns empty, so it runs its whole test.
 """
 
 import argparse
@@ -107,10 +108,15 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     args = parser.parse_args()
 
+    # Keep the columns of the table, which may have more than a drawn row fills
     rows = []
+    fields = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "waiver",
+              "case", "removed"]
     if os.path.exists(args.table):
         with open(args.table) as handle:
-            rows = list(csv.DictReader(handle))
+            reader = csv.DictReader(handle)
+            rows = list(reader)
+            fields = reader.fieldnames or fields
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
 
@@ -121,7 +127,6 @@ def main():
     picked = [(e, "control") for e in shuf(control, half, args.seed)]
     picked += [(e, "data") for e in shuf(data, args.count - len(picked), args.seed + 1)]
 
-    fields = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "waiver"]
     new_rows = []
     for entry, kind in picked:
         path, number = entry.rsplit(":", 1)
@@ -131,13 +136,13 @@ def main():
         new_rows.append({
             "id": f"M{next_id:02d}", "unit": args.unit, "kind": kind, "operator": operator,
             "file": path, "line": number, "old": text.strip(), "new": new.strip(),
-            "test": args.test, "waiver": ""})
+            "test": args.test, "waiver": "", "case": "", "removed": ""})
         next_id += 1
         print(f"drew {new_rows[-1]['id']} {kind} {path}:{number} {operator}")
 
     write_header = not os.path.exists(args.table)
     with open(args.table, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer = csv.DictWriter(handle, fieldnames=fields, extrasaction="ignore")
         if write_header:
             writer.writeheader()
         writer.writerows(new_rows)

@@ -9,19 +9,36 @@ MUTANT_HEAVY := test-scan-net test-pkt test-loader test-soft-repair test-top-cfg
   test-bira test-mem test-mbist test-scan-host test-async-fifo test-flight-port
 
 # Files that make test leaves and no mutant changes, copied into each copy before
-# its run: the harness objects of the top-level testbench, which holds no RTL, and
-# the RS vectors that the generator writes from its fixed seed. Make still rebuilds
-# them in the copy when they are older than their sources.
-MUTANT_REUSE := $(TOP_BUILD)/harness $(TOP_BUILD)/rs_vectors.txt
+# its run: the harness objects of the top-level testbench and the simulator's
+# library linked from them, which hold no RTL, and the RS vectors that the
+# generator writes from its fixed seed. Make still rebuilds them in the copy when
+# they are older than their sources. The simulator's file list is not copied,
+# because it names the files of the tree it was written in.
+MUTANT_REUSE := $(TOP_BUILD)/harness $(TOP_SIM_LIB) $(TOP_BUILD)/rs_vectors.txt
 
 # Make variables given to every row's test. The copies build with the options of
 # the test builds, so the compiler cache holds every generated file that a mutant
 # leaves unchanged.
 MUTANT_MAKE_ARGS ?=
 
-# Make variables of single rows, as ID:NAME=VALUE. These rows hang the scan network
-# or the asynchronous FIFO testbench until its watchdog ends the run. Unoptimized,
-# M10, M11, M28 and M29 reached the 300 s limit of the testbench's run before its
-# watchdog on a loaded machine, so they build the testbench at -O1.
-MUTANT_ROW_ARGS := M04:SHORT_RUN_OPT=-O1 M05:SHORT_RUN_OPT=-O1 M10:SHORT_RUN_OPT=-O1 \
-  M11:SHORT_RUN_OPT=-O1 M28:SHORT_RUN_OPT=-O1 M29:SHORT_RUN_OPT=-O1
+# Make variables of single rows, as ID:NAME=VALUE. These rows hang the asynchronous
+# FIFO testbench until its watchdog ends the run. Unoptimized, M28 and M29 reached
+# the 300 s limit of the testbench's run before its watchdog on a loaded machine,
+# so they build the testbench at -O1. The scan network rows run their one case,
+# which ends at its watchdog within that limit unoptimized, so they build with the
+# options of the test builds and recompile only the files that their fault changes.
+MUTANT_ROW_ARGS := M28:SHORT_RUN_OPT=-O1 M29:SHORT_RUN_OPT=-O1
+
+# Make words that run a row's case alone, by test target, with {test} for the row's
+# test and {case} for its case column. The packet path cases all kill in the ground
+# build. The top-level case runs in the simulator, where it already runs for
+# configuration 0, because compiling and running it there costs a fraction of a
+# Verilator build of the whole top.
+MUTANT_CASE_TARGETS := test-scan-net test-pkt test-loader test-soft-repair test-top-cfg0
+MUTANT_CASE_test-scan-net := {test} SCAN_NET_ARGS=+case={case}
+MUTANT_CASE_test-pkt := {test} PKT_BUILDS=ground PKT_ARGS=+case={case}
+MUTANT_CASE_test-loader := {test} LOADER_ONLY={case}
+MUTANT_CASE_test-soft-repair := {test} SOFT_ONLY={case}
+MUTANT_CASE_test-top-cfg0 := top-sim-list TOP_RUN_CFG=0 TOP_RUN_TESTS={case} \
+  TOP_RUN_LOG=build/logs/mutant-case.log
+MUTANT_CASE_RUNS = $(foreach target,$(MUTANT_CASE_TARGETS),--case-run "$(target)=$(MUTANT_CASE_$(target))")

@@ -8,11 +8,19 @@ wall-clock time-out or a failing case listed in dv/known_failures.txt is no
 kill. Rows with a written waiver may survive, at most two.
 
 A row's test is a make target, optionally followed by make variable settings that
-narrow it to the cases that kill the row. The run of a row stops at the first
-sign of a kill, because the rest of the test cannot undo it. Every copy builds
-its testbenches under one job server with --jobs slots, through the compiler
-cache that the Makefile names, so a copy compiles again only the generated C++
-that its mutant changed.
+narrow it to the cases that kill the row. A row also names in its case column
+the one case that kills it, in the form its testbench takes. Where the test
+target has a --case-run item, that case runs first, alone and in the smallest
+build that holds it. When it does not kill the row, the whole test runs in the
+same copy, so no row is judged on less than its test. A testbench that runs
+all its cases in one short run has no such item, and its row runs the test. The run of a row stops at the
+first sign of a kill, because the rest of the test cannot undo it. Every copy
+builds its testbenches under one job server with --jobs slots, through the
+compiler cache that the Makefile names, so a copy compiles again only the
+generated C++ that its mutant changed.
+
+A row whose removed column gives a reason (its line is gone or it does not
+build) stays in the table but is not run.
 """
 
 import argparse
@@ -214,7 +222,39 @@ def keep_log(work, log_path):
     return kept
 
 
-def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known):
+def outcome_of(state, code):
+    """The verdict of one make step of a row"""
+    if state["outcome"] in ("killed", "timeout"):
+        return state["outcome"]
+    if state["build_failed"]:
+        return "no-build"
+    if state["wall_clock"]:
+        return "case past its wall-clock limit"
+    if not state["cases"]:
+        return "no-build"
+    # A part that ran past its own time limit prints no case, so it is no survival either
+    if code != 0:
+        return f"exit {code} with no failing case"
+    return "survived"
+
+
+def case_command(row, case_runs):
+    """Make words that run the row's case alone, or None when it names none"""
+    case = (row.get("case") or "").strip()
+    target = row["test"].split()[0]
+    if not case or target not in case_runs:
+        return None
+    words = []
+    for word in case_runs[target].split():
+        if word == "{test}":
+            words += row["test"].split()
+        else:
+            words.append(word.replace("{case}", case))
+    return words
+
+
+def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_runs):
+    """Returns the row, its outcome, its log, its seconds and CPU seconds, and a note"""
     start = time.time()
     work = os.path.join(root, row["id"])
     copy_tree(work, reuse)
@@ -223,37 +263,41 @@ def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known):
         lines = handle.read().split("\n")
     if apply_row(row, lines) is None:
         shutil.rmtree(work, ignore_errors=True)
-        return row, "line-gone", "", 0.0, 0.0
+        return row, "line-gone", "", 0.0, 0.0, ""
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(work, "mutant.log")
-    command = ["make", "--no-print-directory"] + make_args + row_args.get(row["id"], [])
-    command += row["test"].split()
+    base = ["make", "--no-print-directory"] + make_args + row_args.get(row["id"], [])
+    steps = []
+    case_words = case_command(row, case_runs)
+    if case_words and case_words != row["test"].split():
+        steps.append(("case", base + case_words))
+    steps.append(("test", base + row["test"].split()))
+    cpu = 0.0
+    note = ""
     token = jobs.acquire()
     try:
         with open(log_path, "w") as log:
             log.write(f"mutant runner: {row['id']} {row['file']}:{row['line']}: "
                       f"{row['old']} -> {row['new']}\n")
-            log.flush()
-            state, cpu, code = run_step(command, work, log, timeout, jobs, known)
+            for kind, command in steps:
+                log.write(f"mutant runner: running {' '.join(command[2:])}\n")
+                log.flush()
+                state, seconds, code = run_step(command, work, log, timeout, jobs, known)
+                cpu += seconds
+                outcome = outcome_of(state, code)
+                if kind == "case" and outcome != "killed":
+                    note = f"its case {row['case']} ended {outcome}, so the whole test ran"
+                    log.write(f"mutant runner: {note}\n")
+                    continue
+                if kind == "case":
+                    note = f"case {row['case']}"
+                break
     finally:
         jobs.release(token)
     seconds = time.time() - start
     log_path = keep_log(work, log_path)
-    if state["outcome"] == "killed":
-        return row, "killed", log_path, seconds, cpu
-    if state["outcome"] == "timeout":
-        return row, "timeout", log_path, seconds, cpu
-    if state["build_failed"]:
-        return row, "no-build", log_path, seconds, cpu
-    if state["wall_clock"]:
-        return row, "case past its wall-clock limit", log_path, seconds, cpu
-    if not state["cases"]:
-        return row, "no-build", log_path, seconds, cpu
-    # A part that ran past its own time limit prints no case, so it is no survival either
-    if code != 0:
-        return row, f"exit {code} with no failing case", log_path, seconds, cpu
-    return row, "survived", log_path, seconds, cpu
+    return row, outcome, log_path, seconds, cpu, note
 
 
 def row_order(rows, heavy):
@@ -274,6 +318,9 @@ def main():
     parser.add_argument("--reuse", default="", help="build outputs copied into every copy")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--row-args", default="", help="ID:NAME=VALUE items for single rows")
+    parser.add_argument("--case-run", action="append", default=[],
+                        help="TARGET=WORDS: make words that run one case of a test target, "
+                        "with {test} for the row's test and {case} for its case")
     parser.add_argument("make_args", nargs="*", help="make variables given to every row")
     args = parser.parse_args()
 
@@ -283,6 +330,17 @@ def main():
         rows = [row for row in csv.DictReader(handle) if row["unit"] in units]
     if wanted:
         rows = [row for row in rows if row["id"] in wanted]
+    case_runs = {}
+    for item in args.case_run:
+        target, _, words = item.partition("=")
+        case_runs[target] = words
+
+    # Report the removed rows, which are not run
+    for row in rows:
+        if (row.get("removed") or "").strip():
+            print(f"Not run: mutant-{row['id']} removed from the run: {row['removed']}",
+                  flush=True)
+    rows = [row for row in rows if not (row.get("removed") or "").strip()]
     if not rows:
         print("No mutant rows for the units given")
         print("0 passed, 1 failed")
@@ -299,6 +357,7 @@ def main():
     killed = waived = bad = 0
     total_cpu = 0.0
     times = []
+    fallbacks = []
     jobs = JobServer(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         known = load_known(args.known)
@@ -307,18 +366,20 @@ def main():
             row_id, _, setting = item.partition(":")
             row_args.setdefault(row_id, []).append(setting)
         futures = [pool.submit(run_row, row, args.root, args.timeout, jobs, args.make_args,
-                               row_args, args.reuse.split(), known)
+                               row_args, args.reuse.split(), known, case_runs)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, log, seconds, cpu = future.result()
+            row, outcome, log, seconds, cpu, note = future.result()
             total_cpu += cpu
             times.append((cpu, seconds, row["id"], row["test"]))
             label = f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
             spent = f"{seconds:.0f} s, {cpu:.0f} CPU s"
+            if note and not note.startswith("case "):
+                fallbacks.append(f"{row['id']}: {note}")
             if outcome == "killed":
                 killed += 1
-                print(f"PASS mutant-{row['id']} killed by {row['test']} ({label}) {spent}",
-                      flush=True)
+                print(f"PASS mutant-{row['id']} killed by {row['test']}"
+                      f"{', ' + note if note else ''} ({label}) {spent}", flush=True)
             elif outcome == "survived" and row["waiver"]:
                 waived += 1
                 print(f"PASS mutant-{row['id']} survived, waived: {row['waiver']} ({label}) "
@@ -332,6 +393,8 @@ def main():
     print(f"Costliest rows, of {time.time() - start:.0f} s and {total_cpu:.0f} CPU s in all:")
     for cpu, seconds, row_id, test in sorted(times, reverse=True)[:10]:
         print(f"  {cpu:6.0f} CPU s {seconds:6.0f} s  {row_id} {test}")
+    for line in fallbacks:
+        print(f"Case did not kill: {line}")
     if waived > 2:
         print(f"FAIL mutant-waivers {waived} waived, at most two allowed")
         bad += 1
