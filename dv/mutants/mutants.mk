@@ -21,13 +21,13 @@ MUTANT_REUSE := $(TOP_BUILD)/harness $(TOP_SIM_LIB) $(TOP_BUILD)/rs_vectors.txt
 # leaves unchanged.
 MUTANT_MAKE_ARGS ?=
 
-# Make variables of single rows, as ID:NAME=VALUE. These rows hang the asynchronous
-# FIFO testbench until its watchdog ends the run. Unoptimized, M28 and M29 reached
-# the 300 s limit of the testbench's run before its watchdog on a loaded machine,
-# so they build the testbench at -O1. The scan network rows run their one case,
-# which ends at its watchdog within that limit unoptimized, so they build with the
-# options of the test builds and recompile only the files that their fault changes.
-MUTANT_ROW_ARGS := M28:SHORT_RUN_OPT=-O1 M29:SHORT_RUN_OPT=-O1
+# Make variables of single rows, as ID:NAME=VALUE. Unoptimized, M28 and M29 hang the
+# asynchronous FIFO testbench past the 300 s limit of its run before its watchdog on
+# a loaded machine, and the case of M11 alone ran past that limit at 64 nodes, so
+# they build their testbench at -O1. The other scan network rows run their one case
+# within that limit unoptimized, so they build with the options of the test builds
+# and recompile only the files that their fault changes.
+MUTANT_ROW_ARGS := M11:SHORT_RUN_OPT=-O1 M28:SHORT_RUN_OPT=-O1 M29:SHORT_RUN_OPT=-O1
 
 # Make words that run a row's case alone, by test target, with {test} for the row's
 # test and {case} for its case column. The packet path cases all kill in the ground
