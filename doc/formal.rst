@@ -255,7 +255,8 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - 2 hosts, log depth 2, one pattern
      - 37 cycles (bmc), the first pattern's log from marker to last word
      - smtbmc bitwuzla (cover: boolector)
-     - 394 s; cover 45 s
+     - 183 s, 104 CPU s; cover 64 s (``make formal JOBS=8`` at a load of
+       about 40; Boolector took 504 s and 324 CPU s on the same task)
      - pass
      - ``dv/tb/bind/merger_order_props.sv``: ``merger_packet_start``,
        ``merger_pattern_order``, ``merger_host_order``, ``merger_packet_end``

@@ -124,9 +124,18 @@ share one in the same way. To run on fewer cores, set `JOBS`, for example
 Every Verilator build compiles its C++ through ccache, with the cache in
 `build/ccache`, and with coverage on, so the coverage data come from the
 builds that the tests run in. A mutant copy builds with the options of the
-test build, so it recompiles only the files its fault changes, and stops at
-its first failing case, failed assertion or watchdog. A build error or a
-wall-clock time-out is never a kill.
+test build, so it recompiles only the files its fault changes. Each row of
+`dv/mutants/mutants.csv` names in its `case` column the case that kills it.
+In the scan network, packet path, repair loader and soft repair testbenches
+that case runs first, alone and in the one build that holds it, and the
+top-level case of M30 runs in the simulator, where it already runs for
+configuration 0 (`MUTANT_CASE_*` in `dv/mutants/mutants.mk`). If the case
+does not kill the row, the whole test of its `test` column runs. The other
+testbenches run all their cases in one short run, so their rows run the
+whole test, which ends at that case's failure. Every run stops at its first
+failing case, failed assertion or watchdog. A build error or a wall-clock
+time-out is never a kill. A row whose `removed` column gives a reason (its
+line is gone, or it does not build) is listed and not run.
 
 A target that runs past its wall-clock limit fails: `TEST_TIMEOUT` for a test
 target and `BUILD_TIMEOUT` for a build, both 900 s in the Makefile, and
@@ -177,6 +186,23 @@ almost fills, so the whole run misses that limit (see
 [doc/known_issues.rst](doc/known_issues.rst)). The specification aims at 10
 minutes for lint, elab and test, which is also missed.
 
+The mutant and formal stages were measured again alone, after each mutant
+row was given the case that kills it and the merger order proof a faster
+solver. Both ran with `JOBS=8` on the shared 8-core machine at a load of
+about 40, from an empty compiler cache that the unit test targets of the
+mutant rows had filled first (a whole `make test` was not run before them).
+`make formal JOBS=8` took 3.1 minutes and 12.6 CPU minutes, against 14.5 CPU
+minutes for the same proofs before. `make mutants JOBS=8` took 12.1 minutes
+and 45.5 CPU minutes. In that run 38 rows were killed and M06 and M17 waived,
+and M11 failed, because its case alone ran past the 300 s limit of its run
+unoptimized at 64 nodes. M11 builds at -O1 again since. The cases of M30 and
+M39 did not kill them in that run, so their whole tests ran (241 and 182 CPU
+seconds). They now name cases that kill them, and `make mutants
+MUTANT_ROWS="M11 M30 M39" JOBS=2` killed all three by their cases, M11 in
+462 CPU seconds, most of it the -O1 build at 64 nodes. The whole mutant stage was not
+measured again after these fixes. Neither stage meets the share that CI
+asks of it (25 CPU minutes for the mutants, 12 for the proofs).
+
 Both runs measured commit `9722ab1`, in which three random-start tests
 failed (the harness read an egress word at the first edge of a random-start
 run), `make coverage` failed on their three missing data files, and three
@@ -202,7 +228,7 @@ fixes.
 | Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +655.3 ps by the layout estimate of synthesis, 163,056 cells; flight +653.8 ps, 171,559 cells | `make synth` (`test-synth` in `make test`) |
 | Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.7% of lines and 98.8% of branches in total (ground top 96.5% and 94.2%, flight top 98.4% and 97.0% over their own RTL), 19 exclusions | `make coverage` |
 | Cover points of the test plan hit | every point | 143 of 154 (the 11 others listed in the known issues) | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 33 tasks pass: 13 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence; 298 s on 6 cores, 900 CPU s | `make formal` |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 33 tasks pass: 13 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence; 184 s on 8 cores, 753 CPU s | `make formal JOBS=8` |
 | Mutants killed or waived | 30 or more, at most two waived | 39 of 41 killed, M06 and M17 waived (M17 proved equivalent by `make formal`) | `make mutants` |
 
 With ideal clocks, synthesis gives flight +188.7 ps but ground -527.6 ps,
