@@ -56,6 +56,12 @@ module cpn_fifo #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) used <= CNT_W'(DEPTH));
+  // A depth that is no power of two leaves pointer codes past the last entry
+  if ((2 ** PTR_W) != DEPTH) begin : g_partial_depth
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_ptr <= PTR_W'(DEPTH - 1) && write_ptr <= PTR_W'(DEPTH - 1))
+    else $error("cpn_fifo: pointer past the last entry");
+  end
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid || flush)
   else $error("cpn_fifo: producer dropped valid while stalled");
 
