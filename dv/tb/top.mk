@@ -124,6 +124,9 @@ $(TOP_BUILD)/rs_vectors.txt: dv/tests/gen_rs_vectors.py
 	@mkdir -p $(@D)
 	@flock $(TOP_BUILD)/rs_vectors.lock sh -c 'test -s $@ -a $@ -nt $< || python3 $< $@ --seed 1'
 
+# Line that follows every top-level test in its log, with its wall and CPU time: test, seed
+top_time_line = Time of $(1) with seed $(2): %R s wall, %U s user, %S s system
+
 # Run a list of TEST:SEED with one binary: binary, tests, extra run arguments, log, name tag,
 # coverage data name prefix
 define top_run
@@ -132,10 +135,11 @@ define top_run
 	for item in $(2); do \
 	  test=$${item%%:*}; seed=$${item##*:}; \
 	  echo "Running $$test with seed $$seed" | tee -a $(CURDIR)/$(4); \
-	  timeout $(TOP_TIMEOUT) $(CURDIR)/$(1) +test=$$test +seed=$$seed $(3) \
+	  TIMEFORMAT="$(call top_time_line,$$test,$$seed)"; \
+	  { time timeout $(TOP_TIMEOUT) $(CURDIR)/$(1) +test=$$test +seed=$$seed $(3) \
 	    $(call coverage_file,$(6).$$test.$$seed$(if $(5),.$(5))) 2>&1 | \
-	    tee -a $(CURDIR)/$(4); \
-	  code=$${PIPESTATUS[0]}; \
+	    tee -a $(CURDIR)/$(4); code=$${PIPESTATUS[0]}; } 2> time.$$$$; \
+	  tee -a $(CURDIR)/$(4) < time.$$$$; rm -f time.$$$$; \
 	  if [ $$code -ne 0 ]; then status=1; \
 	    grep -q "^FAIL $$test$(if $(5),.$(5))" $(CURDIR)/$(4) || \
 	      echo "FAIL $$test$(if $(5),.$(5)) (exit $$code)" | tee -a $(CURDIR)/$(4); fi; \
@@ -162,9 +166,10 @@ define top_sim_run
 	for item in $(1); do \
 	  IFS=: read -r test seed cfg <<< "$$item"; \
 	  echo "Running $$test with seed $$seed in the simulator, configuration $$cfg" | tee -a $$log; \
-	  timeout $(TOP_SIM_TIMEOUT) $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$$seed,$$cfg,+test=$$test +seed=$$seed $(if $(3),+tag=$(3))) \
-	    2>&1 | tee -a $$log; \
-	  code=$${PIPESTATUS[0]}; \
+	  TIMEFORMAT="$(call top_time_line,$$test,$$seed)"; \
+	  { time timeout $(TOP_SIM_TIMEOUT) $(call sim_run_dpi,$(abspath $(TOP_SIM_F)),$(abspath $(TOP_SIM_LIB)),tb_top,$$seed,$$cfg,+test=$$test +seed=$$seed $(if $(3),+tag=$(3))) \
+	    2>&1 | tee -a $$log; code=$${PIPESTATUS[0]}; } 2> time.$$$$; \
+	  tee -a $$log < time.$$$$; rm -f time.$$$$; \
 	  if [ $$code -ne 0 ]; then status=1; \
 	    grep -q "^FAIL $$test$(if $(3),.$(3))" $$log || \
 	      echo "FAIL $$test$(if $(3),.$(3)) (exit $$code)" | tee -a $$log; fi; \
