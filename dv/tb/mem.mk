@@ -7,14 +7,22 @@ MEM_MODEL_CXX := g++ -std=c++17 -O2 -Wall -Wextra -I$(shell verilator --getenv V
 
 UNIT_TESTS += test-mem-model
 
+MEM_MODEL_OBJECTS = $(patsubst %.cpp,$(MEM_MODEL_BUILD)/%.o,$(MEM_MODEL_SOURCES))
+MEM_MODEL_CHECKS := repair_search_check mem_model_check
+
+# Compile the model sources once for both self-checks
+$(MEM_MODEL_BUILD)/%.o: %.cpp $(wildcard dv/model/*.h dv/model/mem/*.h)
+	@mkdir -p $(@D)
+	$(MEM_MODEL_CXX) -c -o $@ $<
+
+$(MEM_MODEL_CHECKS:%=$(MEM_MODEL_BUILD)/%): $(MEM_MODEL_BUILD)/%: $(MEM_MODEL_BUILD)/dv/model/mem/%.o \
+    $(MEM_MODEL_OBJECTS)
+	$(MEM_MODEL_CXX) -o $@ $^ -lz
+
 # Build and run the repair search and memory model self-checks
 .PHONY: test-mem-model
-test-mem-model:
-	@mkdir -p $(MEM_MODEL_BUILD) build/logs
-	$(MEM_MODEL_CXX) -o $(MEM_MODEL_BUILD)/repair_search_check $(MEM_MODEL_SOURCES) \
-	  dv/model/mem/repair_search_check.cpp -lz
-	$(MEM_MODEL_CXX) -o $(MEM_MODEL_BUILD)/mem_model_check $(MEM_MODEL_SOURCES) \
-	  dv/model/mem/mem_model_check.cpp -lz
+test-mem-model: $(MEM_MODEL_CHECKS:%=$(MEM_MODEL_BUILD)/%)
+	@mkdir -p build/logs
 	set -o pipefail; ( timeout 120 $(MEM_MODEL_BUILD)/repair_search_check 10000 && \
 	  timeout 120 $(MEM_MODEL_BUILD)/mem_model_check ) | tee build/logs/test-mem-model.log
 
