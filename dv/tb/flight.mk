@@ -20,7 +20,12 @@ TOP_TESTS_CFG8 += smoke:1 regs_basic:1 pkt_line_rate:1 pkt_bad_header:1 pkt_trun
 TOP_TESTS_CFG9 += smoke:1 scan_one_node:1 scan_one_node:2 scan_config_errors:1 flight_tkeep:2
 TOP_TESTS_CFG10 += scan_64_overflow:1 scan_nodes:4 mbx_fail_log:1 flight_software:2 \
   flight_repair_read_bound:2
-TOP_TESTS_CFG11 += mem_boot_load_time:1 mem_repair_early:2 flight_software:3 flight_repair_read_bound:3
+
+# At 512 macros, only the cases whose outcome depends on the macro count: the
+# boot-load figure and the repair bus at its full depth. The early REPAIR runs in the
+# default configuration.
+TOP_TESTS_CFG8 += mem_repair_early:2
+TOP_TESTS_CFG11 += mem_boot_load_time:1 flight_software:3 flight_repair_read_bound:3
 
 # Flight tests that also apply to the ground top
 TOP_TESTS_CFG0 += port_abort_responses:1

@@ -37,8 +37,11 @@ MEM_TESTS_CFG4 := mem_func_repair:2 mem_mbist_checkerboard:2 mem_mbist_serial_pa
   mem_mbist_spare_line_defects:2 \
   mem_mbist_fault_maps:2
 MEM_TESTS_CFG5 := mem_func_repair:3 mem_mbist_checkerboard:3 mem_mbist_apply_repaired:3
-MEM_TESTS_CFG6 := mem_mbist_two_engines:1 mem_boot_load_time:1 mem_repair_early:2 \
-  mem_mbist_early_apply:2
+
+# At 512 macros, only the cases whose outcome depends on the macro count: the second
+# engine and the boot-load figure. Their other cases run in the default configuration.
+MEM_TESTS_CFG0 += mem_repair_early:2 mem_mbist_early_apply:2
+MEM_TESTS_CFG6 := mem_mbist_two_engines:1 mem_boot_load_time:1
 
 MEM_CFGS := 0 4 5 6
 TOP_EXTRA_CFGS += $(MEM_CFGS)
