@@ -50,7 +50,13 @@ VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
 # build with the same options, to hit the compiler cache, except the rows of
 # MUTANT_ROW_ARGS in dv/mutants/mutants.mk.
 SHORT_RUN_OPT ?= -O0
-VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT))
+VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT)) $(SHORT_RUN_UNROLL)
+
+# Unoptimized builds unroll no loop of more than four iterations. Unrolled loops
+# made up to 40% of their generated C++ (the packet testbench, the 64-node scan
+# network), and compiling it cost more than the loops save in runs of seconds. The
+# coverage points are the same either way. A build at -O1 keeps the usual unrolling.
+SHORT_RUN_UNROLL ?= $(if $(filter -O0,$(SHORT_RUN_OPT)),--unroll-count 4)
 
 # Every source file of the given file lists, each once, in list order, with
 # nested -f lists opened
