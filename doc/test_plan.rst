@@ -770,3 +770,37 @@ specification.
        and repair-register reads on the repair bus. Each spare column in use
        is on an IO of its own, ``ADDED`` counts them, and "no spare" raises
        the interrupt
+
+Test configurations and run lengths
+-----------------------------------
+
+The simulator runs a test of the 512-macro configurations (6 and 11) at
+about 30 cycles a second, so the boot load alone costs about 190 CPU seconds
+there. Only the cases whose outcome depends on the macro count run at 512
+macros: the boot-load figure (``mem_boot_load_time``), the scrub-pass figure
+(``repair_scrub_pass_time``), the ECC event tree
+(``repair_ecc_storm_512``), the repair bus at its full depth
+(``flight_software`` and ``flight_repair_read_bound``) and the second MBIST
+engine (``mem_mbist_two_engines``), which needs more than 32 macros. The
+cases below moved to the default configuration of their build, with the same
+seed, and now run in Verilator, which records their coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case and seed
+     - Old configuration
+     - New configuration
+   * - ``mem_repair_early`` seed 2
+     - 6 (ground, 512 macros)
+     - 0 (ground, 4 macros)
+   * - ``mem_mbist_early_apply`` seed 2
+     - 6 (ground, 512 macros)
+     - 0 (ground, 4 macros)
+   * - ``mem_repair_early`` seed 2
+     - 11 (flight, 512 macros)
+     - 8 (flight, 4 macros)
+
+No random run was shortened, so every case keeps its transactions and cycles
+per seed.
