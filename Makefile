@@ -20,9 +20,12 @@ TOP_TESTS =
 TEST_BUILDS =
 TEST_NEEDS =
 
-# Test targets that start first, longest first, so that short ones end the run
-TEST_FIRST := test-loader test-scan-net test-soft-repair test-pkt test-synth test-rs \
-  test-scan-host
+# Test targets that start first, longest first, so that short ones end the run. The
+# parts of the 512-macro configurations take several minutes each in the
+# simulator.
+TEST_FIRST := test-scan-net test-loader test-top-cfg11-part1 test-top-cfg11-part2 \
+  test-mem-cfg6-part1 test-mem-cfg6-part2 test-pkt test-top-cfg11-part3 test-soft-repair \
+  test-synth test-scan-host test-rs
 
 # Wall-clock limit of each test and build target in seconds, and TARGET=SECONDS
 # items for those that need more. A target past its limit fails.
