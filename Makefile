@@ -20,9 +20,12 @@ TOP_TESTS =
 TEST_BUILDS =
 TEST_NEEDS =
 
-# Test targets that start first, longest first, so that short ones end the run
-TEST_FIRST := test-loader test-scan-net test-soft-repair test-pkt test-synth test-rs \
-  test-scan-host
+# Test targets that start first, longest first, so that short ones end the run. The
+# parts of the 512-macro configurations take several minutes each in the
+# simulator.
+TEST_FIRST := test-scan-net test-loader test-top-cfg11-part1 test-top-cfg11-part2 \
+  test-mem-cfg6-part1 test-mem-cfg6-part2 test-pkt test-top-cfg11-part3 test-soft-repair \
+  test-synth test-scan-host test-rs
 
 # Wall-clock limit of each test and build target in seconds, and TARGET=SECONDS
 # items for those that need more. A target past its limit fails.
@@ -50,7 +53,13 @@ VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
 # build with the same options, to hit the compiler cache, except the rows of
 # MUTANT_ROW_ARGS in dv/mutants/mutants.mk.
 SHORT_RUN_OPT ?= -O0
-VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT))
+VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT)) $(SHORT_RUN_UNROLL)
+
+# Unoptimized builds unroll no loop of more than four iterations. Unrolled loops
+# made up to 40% of their generated C++ (the packet testbench, the 64-node scan
+# network), and compiling it cost more than the loops save in runs of seconds. The
+# coverage points are the same either way. A build at -O1 keeps the usual unrolling.
+SHORT_RUN_UNROLL ?= $(if $(filter -O0,$(SHORT_RUN_OPT)),--unroll-count 4)
 
 # Every source file of the given file lists, each once, in list order, with
 # nested -f lists opened

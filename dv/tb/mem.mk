@@ -7,14 +7,22 @@ MEM_MODEL_CXX := g++ -std=c++17 -O2 -Wall -Wextra -I$(shell verilator --getenv V
 
 UNIT_TESTS += test-mem-model
 
+MEM_MODEL_OBJECTS = $(patsubst %.cpp,$(MEM_MODEL_BUILD)/%.o,$(MEM_MODEL_SOURCES))
+MEM_MODEL_CHECKS := repair_search_check mem_model_check
+
+# Compile the model sources once for both self-checks
+$(MEM_MODEL_BUILD)/%.o: %.cpp $(wildcard dv/model/*.h dv/model/mem/*.h)
+	@mkdir -p $(@D)
+	$(MEM_MODEL_CXX) -c -o $@ $<
+
+$(MEM_MODEL_CHECKS:%=$(MEM_MODEL_BUILD)/%): $(MEM_MODEL_BUILD)/%: $(MEM_MODEL_BUILD)/dv/model/mem/%.o \
+    $(MEM_MODEL_OBJECTS)
+	$(MEM_MODEL_CXX) -o $@ $^ -lz
+
 # Build and run the repair search and memory model self-checks
 .PHONY: test-mem-model
-test-mem-model:
-	@mkdir -p $(MEM_MODEL_BUILD) build/logs
-	$(MEM_MODEL_CXX) -o $(MEM_MODEL_BUILD)/repair_search_check $(MEM_MODEL_SOURCES) \
-	  dv/model/mem/repair_search_check.cpp -lz
-	$(MEM_MODEL_CXX) -o $(MEM_MODEL_BUILD)/mem_model_check $(MEM_MODEL_SOURCES) \
-	  dv/model/mem/mem_model_check.cpp -lz
+test-mem-model: $(MEM_MODEL_CHECKS:%=$(MEM_MODEL_BUILD)/%)
+	@mkdir -p build/logs
 	set -o pipefail; ( timeout 120 $(MEM_MODEL_BUILD)/repair_search_check 10000 && \
 	  timeout 120 $(MEM_MODEL_BUILD)/mem_model_check ) | tee build/logs/test-mem-model.log
 
@@ -29,8 +37,11 @@ MEM_TESTS_CFG4 := mem_func_repair:2 mem_mbist_checkerboard:2 mem_mbist_serial_pa
   mem_mbist_spare_line_defects:2 \
   mem_mbist_fault_maps:2
 MEM_TESTS_CFG5 := mem_func_repair:3 mem_mbist_checkerboard:3 mem_mbist_apply_repaired:3
-MEM_TESTS_CFG6 := mem_mbist_two_engines:1 mem_boot_load_time:1 mem_repair_early:2 \
-  mem_mbist_early_apply:2
+
+# At 512 macros, only the cases whose outcome depends on the macro count: the second
+# engine and the boot-load figure. Their other cases run in the default configuration.
+MEM_TESTS_CFG0 += mem_repair_early:2 mem_mbist_early_apply:2
+MEM_TESTS_CFG6 := mem_mbist_two_engines:1 mem_boot_load_time:1
 
 MEM_CFGS := 0 4 5 6
 TOP_EXTRA_CFGS += $(MEM_CFGS)
