@@ -155,10 +155,28 @@ CPN_TEST(mem_repair_upset) {
   std::vector<std::pair<int, uint64_t>> entries;
   for (int m = 0; m < bench.macros(); ++m) entries.push_back({m, inject_repairable(bench, m)});
   bench.repair(entries);
+
+  // Queue three rounds of traffic per macro, and more rounds while the longest queue is
+  // short of kMinOps accesses. One access issues per macro and cycle, so the queue
+  // length sets how long the upsets run, and a lone 64-word macro would otherwise end
+  // its traffic before 30 upsets are made.
+  constexpr size_t kMinOps = 1000;
+  std::vector<size_t> queued(bench.macros(), 0);
+  auto queue_round = [&bench, &queued](int m) {
+    std::vector<uint32_t> addrs = traffic_addresses(bench, m, 200);
+    bench.queue_fill_and_check(m, addrs);
+    queued[m] += 2 * addrs.size();
+  };
   for (int m = 0; m < bench.macros(); ++m) {
-    for (int round = 0; round < 3; ++round)
-      bench.queue_fill_and_check(m, traffic_addresses(bench, m, 200));
+    for (int round = 0; round < 3; ++round) queue_round(m);
   }
+  int extra_rounds = 0;
+  while (*std::max_element(queued.begin(), queued.end()) < kMinOps) {
+    for (int m = 0; m < bench.macros(); ++m) queue_round(m);
+    ++extra_rounds;
+  }
+  h.info("%zu accesses queued at the busiest macro, %d rounds added",
+         *std::max_element(queued.begin(), queued.end()), extra_rounds);
   const size_t changes_before = bench.word_changes().size();
 
   // Inject from a cycle hook while run_traffic waits. The hook outlives the test body, so
