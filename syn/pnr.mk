@@ -136,13 +136,10 @@ $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_layout_rules,$(layout))))
 # configuration, runs behind a wrapper that keeps the RTL ports and the RTL
 # names of the voted copies: one top-level test from unknown values, with
 # every control output checked once reset is released, and the upset tests of
-# the node configuration, the root configuration and (flight) the repair
-# registers. mem_repair_upset, the ground test of repair-register upsets,
-# makes too few upsets for its own count with the single 64-word macro of
-# the one-node configuration, in the RTL as in the netlist, so the repair
-# registers are upset in the flight netlist under repair_scrub_upset.
+# the node configuration, the root configuration and the repair registers
+# (mem_repair_upset on the ground top, repair_scrub_upset on the flight top).
 PNR_SIM_TOPS := ground flight
-PNR_SIM_TESTS_ground := smoke:1 scan_config_upset:1 repair_root_upset:1
+PNR_SIM_TESTS_ground := smoke:1 scan_config_upset:1 repair_root_upset:1 mem_repair_upset:1
 PNR_SIM_TESTS_flight := smoke:1 scan_config_upset:1 repair_root_upset:1 repair_scrub_upset:1
 PNR_SIM_TIMEOUT ?= 5400
 PNR_SIM_SOURCES = $(abspath rtl/common/cpn_pkg.sv $(MACRO_SOURCES) dv/netlist/cpn_known_check.sv \
