@@ -96,10 +96,50 @@ define eq_prove
 	  "hints: ['net/stages']" \
 	  "report_json: report.json" \
 	  "log_file: eq.log" \
-	  "budget_wall_s: $(5)" > $(1)/job.yaml
+	  "budget_wall_s: $(5)" \
+	  "threads: $(EQ_THREADS)" > $(1)/job.yaml
 	cd $(1) && $(EQUIVALENCE) --config job.yaml
 endef
 comma := ,
+
+# Threads of each proof
+EQ_THREADS ?= 4
+
+# Write a copy of a netlist in which the flip-flops of the instances that the
+# pattern matches (the reset synchronizers) store the RTL value, not its
+# complement, and tell their new polarity in the ladder of a copy of the
+# stages: netlist, copy, pattern, stages folder. The ASAP7 flip-flop with asynchronous
+# controls has the state IQN with next_state !D in its Liberty file, so the
+# checker takes each such cell for the complement of its RTL register, and
+# under the control rule a register that drives a clear needs a partner of the
+# same polarity. The copy gets an inverter before D and after QN of each of
+# these flip-flops and swaps their RESETN and SETN, so every net keeps its
+# value. The RTL is proved against the copy, and the copy against the netlist.
+eq_flip = python3 tools/eq_flip_sync.py --netlist $(1) --output $(2) --match '$(3)' --stages $(4)
+
+# Prove a netlist equal to its copy of eq_flip, flip-flop by flip-flop, with
+# the complement allowed and the controls of both plain, in a folder whose a/
+# holds the copy and b/ the netlist: folder, top, clocks, liberty files, time
+# budget in seconds. Only exit 0 is a proof.
+define eq_pair
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['a/netlist.v', 'a/ref.v.boxes']" \
+	  "  - ['b/netlist.v', 'a/ref.v.boxes']" \
+	  "verilog_design1_top: '$(2)'" \
+	  "verilog_design2_top: '$(2)'" \
+	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(4),'$(abspath $(lib))'))]" \
+	  "mode: strict" \
+	  "polarity: either" \
+	  "controls: plain" \
+	  "clock: [$(subst $(eval) ,$(comma) ,$(foreach clock,$(3),'$(clock)'))]" \
+	  $(if $(word 2,$(3)),"control_rule: off") \
+	  "report_json: report.json" \
+	  "log_file: eq.log" \
+	  "budget_wall_s: $(5)" \
+	  "threads: $(EQ_THREADS)" > $(1)/job.yaml
+	cd $(1) && $(EQUIVALENCE) --config job.yaml
+endef
 
 # Run the top-level testbench on a netlist from unknown values, with the cell
 # models of the platform and the harness as a DPI library: file list, library,
