@@ -76,15 +76,43 @@ pnr_flow_args = DESIGN_CONFIG=$(PNR_LAYOUT_CONFIG) WORK_HOME=$(call pnr_work,$(1
   PNR_NETLIST=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) PNR_SDC=$(abspath $(PNR_SDC_$(1))) \
   PNR_UTILIZATION=$(PNR_UTIL_$(1)) PNR_DENSITY=$(PNR_DENSITY_$(1))
 
-.PHONY: pnr pnr-layouts pnr-sim
+.PHONY: pnr pnr-layouts pnr-sim pnr-eq-synth
 
 pnr: pnr-layouts pnr-sim
 
 pnr-layouts: $(addprefix pnr-,$(PNR_LAYOUTS))
 
+# Proofs of the synthesized netlists alone, outside make pnr
+pnr-eq-synth: $(addprefix pnr-eq-synth-,$(PNR_LAYOUTS))
+
+# Layouts whose clears come from a reset synchronizer, with a pattern of its
+# instances. Their flip-flops store the complement of the RTL value in the
+# checker's reading of the cells, so these proofs take two jobs (see
+# tools/README.rst). The ground top needs none, because its two clocks
+# already take the control rule off.
+PNR_EQ_SYNC_flight := rst_sync\.
+
+# Equivalence of one netlist of a layout with the RTL. The netlist is copied
+# below the folder where the checker runs, with the stages of synthesis as
+# hints, and any exit but 0 fails: layout, netlist, folder, log name
+define pnr_eq_steps
+	@rm -rf $(3) && mkdir -p $(3)/ref $(3)/net
+	$(call eq_reference,$(PNR_TOP_$(1)),$(PNR_FILES_$(1)),$(PNR_PARAMS_$(1)),$(SYNTH_LIBS),$(3)/ref/ref.v) \
+	  2>&1 | tee $(LOGS)/$(4)-ref.log
+	cp -r $(PNR_DIR)/$(1)/synth/stages $(3)/net/stages
+	$(if $(PNR_EQ_SYNC_$(1)),$(call eq_flip,$(2),$(3)/net/netlist.v,$(PNR_EQ_SYNC_$(1)),$(3)/net/stages) \
+	  2>&1 | tee $(LOGS)/$(4)-flip.log,cp $(2) $(3)/net/netlist.v)
+	$(call eq_prove,$(3),$(PNR_TOP_$(1)),$(PNR_CLOCKS_$(1)),$(SYNTH_LIBS),$(PNR_EQ_BUDGET)) \
+	  2>&1 | tee $(abspath $(LOGS))/$(4).log
+	$(if $(PNR_EQ_SYNC_$(1)),mkdir -p $(3)/pair/a $(3)/pair/b && cp $(3)/net/netlist.v $(3)/ref/ref.v.boxes \
+	  $(3)/pair/a/ && cp $(2) $(3)/pair/b/netlist.v)
+	$(if $(PNR_EQ_SYNC_$(1)),$(call eq_pair,$(3)/pair,$(PNR_TOP_$(1)),$(PNR_CLOCKS_$(1)),$(SYNTH_LIBS),$(PNR_EQ_BUDGET)) \
+	  2>&1 | tee $(abspath $(LOGS))/$(4)-pair.log)
+endef
+
 # Synthesis, layout, report check and equivalence of one layout: name
 define pnr_layout_rules
-.PHONY: pnr-$(1) pnr-synth-$(1) pnr-flow-$(1) pnr-check-$(1) pnr-eq-$(1)
+.PHONY: pnr-$(1) pnr-synth-$(1) pnr-flow-$(1) pnr-check-$(1) pnr-eq-$(1) pnr-eq-synth-$(1)
 
 pnr-$(1): pnr-check-$(1) pnr-eq-$(1)
 
@@ -120,15 +148,13 @@ pnr-check-$(1): $(call pnr_results,$(1))/6_final.v
 	  --netlist $(call pnr_results,$(1))/6_final.v --liberty $$(SYNTH_LIBS) \
 	  2>&1 | tee $(LOGS)/pnr-$(1)-voted-routed.log)
 
-pnr-eq-$(1): $(call pnr_results,$(1))/6_final.v
+pnr-eq-$(1): pnr-check-$(1)
 	@echo "Layout $(1): equivalence of the routed netlist with the RTL"
-	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/ref $(PNR_DIR)/$(1)/eq/net
-	cp $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/eq/net/netlist.v
-	cp -r $(PNR_DIR)/$(1)/synth/stages $(PNR_DIR)/$(1)/eq/net/stages
-	$$(call eq_reference,$(PNR_TOP_$(1)),$(PNR_FILES_$(1)),$(PNR_PARAMS_$(1)),$$(SYNTH_LIBS),$(PNR_DIR)/$(1)/eq/ref/ref.v) \
-	  2>&1 | tee $(LOGS)/pnr-$(1)-eq-ref.log
-	$$(call eq_prove,$(PNR_DIR)/$(1)/eq,$(PNR_TOP_$(1)),$(PNR_CLOCKS_$(1)),$$(SYNTH_LIBS),$(PNR_EQ_BUDGET)) \
-	  2>&1 | tee $(abspath $(LOGS))/pnr-$(1)-eq.log
+	$$(call pnr_eq_steps,$(1),$(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/$(1)/eq,pnr-$(1)-eq)
+
+pnr-eq-synth-$(1): $(PNR_DIR)/$(1)/synth/netlist.v | $(LOGS)
+	@echo "Layout $(1): equivalence of the synthesized netlist with the RTL"
+	$$(call pnr_eq_steps,$(1),$(PNR_DIR)/$(1)/synth/netlist.v,$(PNR_DIR)/$(1)/eq-synth,pnr-$(1)-eq-synth)
 endef
 $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_layout_rules,$(layout))))
 
