@@ -59,13 +59,11 @@ it.
        +9.0 ps at BC) is taken after global routing with estimated
        parasitics, not after detailed routing. Two attempts were made.
    * - Equivalence of the routed netlists (``make pnr``)
-     - The root, the engine and the loader are proved equal to their RTL.
-       The loader's proof used the netlist of a run with 473 router
-       violations, and the ground top's the netlist after global routing,
-       run by hand. The flight top's proof ended undecided (exit 2), which
-       counts as a fail: the checker found no partner for a register of the
-       reset synchronizer under its control rule. It was not rerun with the
-       control rule off.
+     - ``make pnr`` proves the routed netlist of a layout only after that
+       layout has passed its report check, so no proof runs on the netlist
+       of a failed layout. The synthesized netlists of all five layouts are
+       proved equal to their RTL (``make pnr-eq-synth``). See the layout
+       row for which routed netlists were proved.
    * - Cover points of the test plan
      - Two points of ``doc/test_plan.rst``, listed in
        ``dv/coverage/known_unhit.txt``, are not hit by any test. The verdict
@@ -173,9 +171,23 @@ Weaknesses
        without coverage points, so the package file is not counted. The
        512-macro configurations (6 and 11) are not Verilator builds, and
        lines that only they reach count as missed (none were found).
-   * - Repair-register upsets in the netlist
-     - The netlist simulation shows repair-register upsets on the flight
-       netlist only. On the ground layout configuration (one macro),
-       ``mem_repair_upset`` makes 23 of the 30 upsets it requires, in the
-       RTL and in the netlist alike, because its traffic scales with the
-       macro count.
+   * - Equivalence of the ground top across its two clocks
+     - The ground top has the fabric clock and TCK, so its proof runs with
+       the checker's control rule off. Glitches on clocks and clears and the
+       crossings between ``clk`` and ``tck`` are not checked by it. The
+       crossings are covered by the asynchronous FIFO's proof and tests.
+   * - Equivalence of the flight top through a netlist copy
+     - The only ASAP7 flip-flop with an asynchronous reset stores the
+       complement of its D input, so the checker finds no partner of the
+       same polarity for a reset synchronizer register. The flight proof
+       therefore runs in two jobs: the RTL against a copy of the netlist in
+       which the synchronizer flip-flops store the RTL value, and that copy
+       against the netlist register by register, with complemented partners
+       allowed. The copy finds the synchronizer by the instance name
+       ``rst_sync``, so a renamed synchronizer makes the proof fail or end
+       undecided, never pass.
+   * - Coverage exclusions by name
+     - The exclusions of functions and of one property declaration are
+       region markers in ``dv/coverage/exclusions.lcovrc``. The coverage
+       summary does not report a marker that no longer matches, so a renamed
+       function is counted again instead of being reported.
