@@ -1720,6 +1720,79 @@ module tb_pkt;
     end_case("abort_header_run");
   endtask
 
+  // Fill the ERROR event queue of the verdict stage. An aborted port packet
+  // defers its ABORTED report while failing mailbox packets arrive faster than
+  // their RS-coded ERROR responses leave. A mailbox packet found by hunting is
+  // then admitted at the last free entries, and fails its CRC, so its two
+  // events and the ABORTED report fill the queue.
+  bit evt_queue_full_seen = 1'b0;
+  always @(posedge clk) if (rst_n && !u_framer.u_verdict.evt_fifo_ready) evt_queue_full_seen = 1'b1;
+
+  task automatic case_event_queue_full();
+    int unsigned words[$];
+    int unsigned payload[$];
+    int seq;
+    int waited;
+    int since_pop;
+    bit released;
+    start_case("event_queue_full");
+    resp_rs = 1'b1;
+    resp_t = 5'd16;
+    port_cut_mode = 1'b1;
+    abort_since_place = 1'b0;
+    abort_at_last_place = 1'b0;
+    evt_queue_full_seen = 1'b0;
+
+    // Stop a port packet after its header
+    seq = model_seq[0];
+    payload.push_back($urandom());
+    build_packet(words, int'(PKT_STREAM), 1, seq, 0, FLIGHT, 8, FAULT_NONE, payload);
+    for (int i = 0; i < 2; i++) port_q.push_back({2'b00, words[i]});
+    while (port_q.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    // Queue failing mailbox packets, with a discarded word ahead of some. The
+    // flight build drops them at the header (RS_OFF), which keeps them short.
+    allow_rs_off = FLIGHT;
+    for (int round = 0; round < 8; round++) begin
+      for (int i = 0; i < ((round == 0) ? 10 : 3); i++)
+        send(1, int'(PKT_STREAM), 1, model_seq[1], 0, 0, 1, FAULT_CRC);
+      mbx_q.push_back(32'hC0DE_0000 + 32'(round));
+      mbx_last_q.push_back(1'b1);
+      exp_resp[1].push_back(make_error(1, 0, 0, int'(CAUSE_HEADER), model_seq[1], 1));
+      send(1, int'(PKT_STREAM), 1, model_seq[1], 0, 0, 1, FAULT_CRC);
+    end
+
+    // Abort the port packet, and clear the abort once a hunted packet has
+    // taken the last free entries
+    #0.5 port_abort = 1'b1;
+    released = 1'b0;
+    waited = 0;
+    since_pop = 0;
+    while (!released && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+      since_pop = (u_framer.u_verdict.evt_valid && u_framer.u_verdict.evt_ready) ? 0 : since_pop + 1;
+      // Clear it just after a response has taken an event, so that the
+      // next one leaves only after the last three events are queued
+      if (u_framer.u_verdict.hunt_evt && u_framer.u_verdict.abort_pending &&
+          int'(u_framer.u_verdict.evt_count) + int'(u_framer.u_verdict.evt_reserved) == 7 &&
+          since_pop <= 4) begin
+        released = 1'b1;
+      end
+    end
+    if (!released) fail("no hunted packet was admitted at the last free entries");
+    #0.5 port_abort = 1'b0;
+    exp_resp[0].push_back(make_error(0, int'(PKT_STREAM), seq, int'(CAUSE_ABORTED), seq, 0));
+    repeat (40) @(posedge clk);
+    if (!evt_queue_full_seen) fail("the ERROR event queue never filled");
+    end_case("event_queue_full");
+    allow_rs_off = 1'b0;
+    port_cut_mode = 1'b0;
+    resp_rs = 1'b0;
+    resp_t = 5'd1;
+  endtask
+
   // Queue an MBIST packet with a given command word, which the dispatcher
   // passes to the MBIST sink whatever its length
   task automatic send_mbist(input int src, input int unsigned command, input int length);
@@ -1899,6 +1972,10 @@ module tb_pkt;
     if (selected("abort_header_run")) begin
       set_defaults();
       case_abort_header_run();
+    end
+    if (selected("event_queue_full")) begin
+      set_defaults();
+      case_event_queue_full();
     end
     if (selected("mbist_length")) begin
       set_defaults();
