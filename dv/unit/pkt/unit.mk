@@ -8,7 +8,7 @@ PKT_SOURCES := rtl/common/cpn_pkg.sv rtl/rs/cpn_rs_pkg.sv rtl/common/cpn_fifo.sv
   rtl/framer/cpn_verdict.sv rtl/framer/cpn_framer.sv rtl/framer/cpn_pkt_buf.sv \
   rtl/framer/cpn_dispatch.sv rtl/resp/cpn_ctl_resp.sv rtl/resp/cpn_resp_arb.sv \
   rtl/resp/cpn_resp_framer.sv rtl/port/cpn_port_ground.sv rtl/port/cpn_axis_master.sv \
-  dv/unit/pkt/tb_pkt.sv \
+  dv/unit/pkt/tb_pkt.sv dv/tb/bind/cover_framer.sv \
   $(MACRO_SOURCES)
 PKT_CSOURCES := $(CURDIR)/dv/unit/pkt/pkt_dpi.cpp $(CURDIR)/dv/model/cpn_rs.cpp
 PKT_SEED ?= 1
