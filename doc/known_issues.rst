@@ -67,12 +67,11 @@ it.
        reset synchronizer under its control rule. It was not rerun with the
        control rule off.
    * - Cover points of the test plan
-     - Two points of ``doc/test_plan.rst``, listed in
-       ``dv/coverage/known_unhit.txt``, are not hit by any test. The verdict
+     - One point of ``doc/test_plan.rst``, listed in
+       ``dv/coverage/known_unhit.txt``, is not hit by any test. The verdict
        stage's body queue has no bound below its depth derived yet, and no
-       test fills it. Its ERROR event queue can fill only when an ABORTED
-       report is deferred while a hunting packet is admitted at a stopped
-       egress, which no test makes.
+       test fills it. The highest occupancy seen is four of its sixteen
+       words.
 
 Weaknesses
 ----------

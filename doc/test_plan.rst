@@ -328,10 +328,10 @@ Each port under backpressure and each queue of the design full. A queue counts a
      - ``pkt_fault_mix`` (cfg8)
    * - ``cp_fifo_verdict_body_full``
      - Verdict stage: body queue full
-     - Not reached (known miss). The verdict stage takes one body word per cycle, as fast as the decoder or the bypass delivers them, and falls behind only by its two header cycles per packet.
+     - Not reached (known miss). The verdict stage takes one body word per cycle, as fast as the decoder or the bypass delivers them, and falls behind by its two header cycles per packet, one more for a hunt event and one for each packet dropped at the header. No bound below the depth has been derived yet.
    * - ``cp_fifo_verdict_event_full``
-     - Verdict stage: ERROR event queue full (eight entries). A packet is admitted only while the queued events, the events promised to packets in flight and three more fit the queue, and the assertion checks that queued, promised and deferred events never exceed it. The queue fills only when an ABORTED report is deferred while a hunting packet is admitted at a stopped egress.
-     - Not reached (known miss). No test makes that case.
+     - Verdict stage: ERROR event queue full (eight entries). A packet is admitted only while the queued events, the events promised to packets in flight and three more fit the queue, and the assertion checks that queued, promised and deferred events never exceed it. The queue fills only when an ABORTED report is deferred while a hunting packet is admitted at the last free entries, and no response takes an event before its two events and the report are queued.
+     - ``event_queue_full`` (test-pkt, ground and flight)
    * - ``cp_fifo_ctl_framer_full``
      - Response builder: queue of framer events full
      - ``cover_egress_stall_burst`` (cfg0)
