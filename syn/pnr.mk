@@ -70,6 +70,12 @@ pnr_work = $(abspath $(PNR_DIR)/$(1)/flow)
 pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
 pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(1)/base
 
+# Report check of a layout: name, extra options
+ASAP7_LEF_DIR = $(FLOW_HOME)/platforms/asap7/lef
+pnr_check = python3 syn/pnr_check.py --name $(1) --reports $(call pnr_reports,$(1)) \
+  --def $(call pnr_results,$(1))/5_2_route.def --tech-lef $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef \
+  --lef-dir $(ASAP7_LEF_DIR) $(2)
+
 # Make arguments of the flow for a layout
 pnr_flow_args = DESIGN_CONFIG=$(PNR_LAYOUT_CONFIG) WORK_HOME=$(call pnr_work,$(1)) \
   NUM_CORES=$(PNR_CORES) PNR_LAYOUT=$(1) PNR_TOP=$(PNR_TOP_$(1)) \
@@ -105,17 +111,19 @@ $(PNR_DIR)/$(1)/synth/netlist.v: $$(call list_sources,$$(filter %.f,$(PNR_FILES_
 pnr-flow-$(1): $(call pnr_results,$(1))/6_final.v
 
 $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_SDC_$(1)) \
-    $(PNR_LAYOUT_CONFIG) syn/layout/pnr_report.tcl
+    $(PNR_LAYOUT_CONFIG) $(wildcard syn/layout/*.tcl)
 	@echo "Layout $(1): placement and routing at both corners"
 	@rm -rf $(call pnr_work,$(1)) && mkdir -p $(call pnr_work,$(1))
 	@start=$$$$(date +%s); \
 	$$(call pnr_flow,$$(call pnr_flow_args,$(1)),finish) > $(LOGS)/pnr-$(1)-flow.log 2>&1 || \
-	  { tail -40 $(LOGS)/pnr-$(1)-flow.log; exit 1; }; \
+	  { tail -40 $(LOGS)/pnr-$(1)-flow.log; rm -f $$@; \
+	    if [ -f $(call pnr_reports,$(1))/5_route_drc.rpt ]; then \
+	      $(call pnr_check,$(1),--drc-only) 2>&1 | tee $(LOGS)/pnr-$(1)-check.log; fi; \
+	    exit 1; }; \
 	echo "Layout $(1): flow done in $$$$(( $$$$(date +%s) - start )) s"
 
 pnr-check-$(1): $(call pnr_results,$(1))/6_final.v
-	python3 syn/pnr_check.py --name $(1) --reports $(call pnr_reports,$(1)) \
-	  2>&1 | tee $(LOGS)/pnr-$(1)-check.log
+	$(call pnr_check,$(1)) 2>&1 | tee $(LOGS)/pnr-$(1)-check.log
 	$(if $(filter yes,$(PNR_VOTED_$(1))),python3 syn/check_netlist.py \
 	  --netlist $(call pnr_results,$(1))/6_final.v --liberty $$(SYNTH_LIBS) \
 	  2>&1 | tee $(LOGS)/pnr-$(1)-voted-routed.log)
