@@ -26,14 +26,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and macro placement. Every pin of the RAM macros sits on M4
-# along one edge, about 210 of them on 34 um. The router leaves some 1,400 to
-# 1,900 violations at those pins, nearly all M4 spacing to the macro, with
-# halos of 2 um and of 6 um alike (see the known issues), so the halo stays at
-# the 2 um of the layout's requirements.
+# Floorplan and macro placement. Every signal pin of the RAM macros is a
+# 24 nm square on M4 along one edge, and the macro's own M4 power rectangles
+# start 24 nm behind it. The macro placer puts the pins on the M4 tracks.
+# macro_pins.tcl then blocks vias onto the pins, so that the router reaches
+# each pin along its track from outside the macro (see the script).
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 
 # Bound the detailed router, so that a layout that cannot close at the
 # macro pins ends in tens of minutes. Layouts without macros close in a few

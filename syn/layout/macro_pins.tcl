@@ -1,0 +1,72 @@
+# Pin access of the RAM macros
+
+# Block the cut layer above each macro's signal pins, over the pins and the
+# strip inside the pin edge. A via dropped onto one of these pins lands an
+# enclosure and a minimum-area patch between the pin and the macro's own
+# power rectangles, which start 24 nm behind the pin, and no router iteration
+# can clear that. With the cut blocked, every pin is reached by a wire on its
+# own layer from outside the macro, along the pin's track.
+set pin_strip_depth 0.1
+
+set block [ord::get_db_block]
+set blocked 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { ![$master isBlock] } {
+    continue
+  }
+
+  # Collect the signal pin boxes by layer
+  set boxes [dict create]
+  foreach iterm [$inst getITerms] {
+    if { [$iterm getSigType] in {POWER GROUND} } {
+      continue
+    }
+    set layer_name {}
+    foreach mpin [[$iterm getMTerm] getMPins] {
+      foreach geometry [$mpin getGeometry] {
+        set layer [$geometry getTechLayer]
+        if { $layer ne "NULL" && [$layer getType] eq "ROUTING" } {
+          set layer_name [$layer getName]
+        }
+      }
+    }
+    if { $layer_name eq {} } {
+      continue
+    }
+    set box [$iterm getBBox]
+    dict lappend boxes $layer_name [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
+  }
+
+  # Cover each layer's pin column and the strip behind it on the cut above
+  set macro_box [$inst getBBox]
+  set depth [ord::microns_to_dbu $pin_strip_depth]
+  dict for {layer_name pin_boxes} $boxes {
+    set cut [[[ord::get_db_tech] findLayer $layer_name] getUpperLayer]
+    if { $cut eq "NULL" } {
+      continue
+    }
+    lassign [lindex $pin_boxes 0] x_min y_min x_max y_max
+    foreach pin_box $pin_boxes {
+      lassign $pin_box left bottom right top
+      set x_min [expr { min($x_min, $left) }]
+      set y_min [expr { min($y_min, $bottom) }]
+      set x_max [expr { max($x_max, $right) }]
+      set y_max [expr { max($y_max, $top) }]
+    }
+
+    # Widen the column into the macro, away from the edge the pins touch
+    if { $x_min == [$macro_box xMin] } {
+      set x_max [expr { $x_min + $depth }]
+    } elseif { $x_max == [$macro_box xMax] } {
+      set x_min [expr { $x_max - $depth }]
+    } elseif { $y_min == [$macro_box yMin] } {
+      set y_max [expr { $y_min + $depth }]
+    } elseif { $y_max == [$macro_box yMax] } {
+      set y_min [expr { $y_max - $depth }]
+    }
+    odb::dbObstruction_create $block $cut $x_min $y_min $x_max $y_max
+    incr blocked
+  }
+}
+puts "macro_pins: blocked the cut layer over $blocked pin columns of macros"
