@@ -92,7 +92,9 @@ pnr-layouts: $(addprefix pnr-,$(PNR_LAYOUTS))
 define pnr_layout_rules
 .PHONY: pnr-$(1) pnr-synth-$(1) pnr-flow-$(1) pnr-check-$(1) pnr-eq-$(1)
 
-pnr-$(1): pnr-check-$(1) pnr-eq-$(1)
+# The equivalence proof runs only on the netlist of a layout that passed
+pnr-$(1): pnr-check-$(1)
+	$$(MAKE) --no-print-directory pnr-eq-$(1)
 
 pnr-synth-$(1): $(PNR_DIR)/$(1)/synth/netlist.v
 
