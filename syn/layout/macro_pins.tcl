@@ -5,7 +5,8 @@
 # enclosure and a minimum-area patch between the pin and the macro's own
 # power rectangles, which start 24 nm behind the pin, and no router iteration
 # can clear that. With the cut blocked, every pin is reached by a wire on its
-# own layer from outside the macro, along the pin's track.
+# own layer from outside the macro, along the pin's track, so every pin must
+# sit on a track. The macro placer snaps the macros so that they do.
 set pin_strip_depth 0.1
 
 set block [ord::get_db_block]
@@ -36,6 +37,32 @@ foreach inst [$block getInsts] {
     }
     set box [$iterm getBBox]
     dict lappend boxes $layer_name [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
+  }
+
+  # Stop on pins off their tracks, which no wire along a track can reach
+  dict for {layer_name pin_boxes} $boxes {
+    set layer [[ord::get_db_tech] findLayer $layer_name]
+    set grid [$block findTrackGrid $layer]
+    if { $grid eq "NULL" } {
+      error "macro_pins: no tracks on $layer_name"
+    }
+    set horizontal [expr { [$layer getDirection] eq "HORIZONTAL" }]
+    set coordinates [dict create]
+    foreach coordinate [expr { $horizontal ? [$grid getGridY] : [$grid getGridX] }] {
+      dict set coordinates $coordinate 1
+    }
+    set off_track 0
+    foreach pin_box $pin_boxes {
+      lassign $pin_box left bottom right top
+      set centre [expr { $horizontal ? ($bottom + $top) / 2 : ($left + $right) / 2 }]
+      if { ![dict exists $coordinates $centre] } {
+        incr off_track
+      }
+    }
+    if { $off_track } {
+      error "macro_pins: $off_track of [llength $pin_boxes] pins of [$inst getName] are off the\
+        $layer_name tracks"
+    }
   }
 
   # Cover each layer's pin column and the strip behind it on the cut above
