@@ -306,12 +306,22 @@ def on_track(value, grids):
     return False
 
 
+def crosses_track(low, high, grids):
+    """Whether a track of the grids lies within a span in DEF units."""
+    for start, count, step in grids:
+        first = max(0, -(-(low - start) // step))
+        if first < count and start + first * step <= high:
+            return True
+    return False
+
+
 def off_track_count(macro, tracks, directions, units):
     """Signal pins whose centre is off the preferred tracks of their layer, and
-    off the tracks of the layer above in the other direction (via access)."""
+    pins that a track of the layer above crosses, where the router can drop a
+    via onto the pin on a track."""
     layers = sorted(directions)
     off_preferred = 0
-    off_cross = 0
+    crossed = 0
     pins = 0
     for shapes in macro["pins"].values():
         layer, (x0, y0, x1, y1) = shapes[0]
@@ -327,11 +337,15 @@ def off_track_count(macro, tracks, directions, units):
             off_preferred += 1
         above = layer_above(layer, layers, directions)
         if above:
-            axis = "X" if directions[above] == "VERTICAL" else "Y"
-            value = centre_x if axis == "X" else centre_y
-            if not on_track(value, tracks.get((above, axis), [])):
-                off_cross += 1
-    return {"pins": pins, "off": off_preferred, "off_above": off_cross}
+            if directions[above] == "VERTICAL":
+                span = (round(x0 * units), round(x1 * units))
+                grids = tracks.get((above, "X"), [])
+            else:
+                span = (round(y0 * units), round(y1 * units))
+                grids = tracks.get((above, "Y"), [])
+            if crosses_track(span[0], span[1], grids):
+                crossed += 1
+    return {"pins": pins, "off": off_preferred, "crossed": crossed}
 
 
 def layer_above(layer, layers, directions):
@@ -466,7 +480,7 @@ def main():
         print(f"{args.name}: macro {name} ({macro['master']}) at "
               f"{macro['origin_um'][0]:.3f} {macro['origin_um'][1]:.3f} {macro['orient']}, "
               f"pins facing {placed_edge(macro['pin_edge'], macro['orient'])}: {tracks['off']} of {tracks['pins']} pins off their "
-              f"layer's tracks, {tracks['off_above']} off the tracks of the layer above")
+              f"layer's tracks, {tracks['crossed']} crossed by a track of the layer above")
     off_pins = sum(macro["tracks"]["off"] for macro in macros.values())
     print(f"{args.name}: {len(macros)} macros, {off_pins} macro pins off their tracks")
     by_rule, by_pair, by_place, by_macro = breakdown(violations, macros, pin_nets)
