@@ -1,12 +1,14 @@
 # Pin access of the RAM macros
 
 # Block the cut layer above each macro's signal pins, over the pins and the
-# strip inside the pin edge. A via dropped onto one of these pins lands an
-# enclosure and a minimum-area patch between the pin and the macro's own
-# power rectangles, which start 24 nm behind the pin, and no router iteration
-# can clear that. With the cut blocked, every pin is reached by a wire on its
-# own layer from outside the macro, along the pin's track, so every pin must
-# sit on a track. The macro placer snaps the macros so that they do.
+# strip inside the pin edge. Where a track of the layer above crosses a pin,
+# which depends on the macro's origin, the router drops a via onto the pin.
+# Its enclosure and minimum-area patch then lie within the spacing of the
+# macro's own power rectangles, which start 24 nm behind the pin, and of its
+# obstruction, and no router iteration can clear that. With the cut blocked,
+# every pin is reached by a wire on its own layer from outside the macro,
+# along the pin's track, so every pin must sit on a track. The macro placer
+# snaps the macros so that they do.
 set pin_strip_depth 0.1
 
 set block [ord::get_db_block]
