@@ -44,20 +44,6 @@ it.
        stopped at their first kill and narrower builds were the second
        attempt at this figure. The specification's
        aim of 10 minutes for lint, elab and test is also missed.
-   * - Layout of the RAM macros (``make pnr``)
-     - The router cannot clear the metal-4 spacing violations at the pin edge
-       of ``fakeregfile_128x64`` and ``fakeram_256x64``, whose roughly 210
-       pins sit along one edge. The reduced ground top (configuration 1) was
-       left with 1,392 violations after five iterations with a 2 um halo and
-       3,075 with unrouted nets after three, the reduced flight top
-       (configuration 9) with 3,324 and unrouted nets after three, and the
-       loader laid out alone (512 macros) with 419 after 20 iterations, after
-       which extraction was refused. A 6 um halo did no better. The network
-       root and the MBIST engine with its analyzer, which hold no macro,
-       route clean and meet setup and hold at both corners. The timing of
-       the two tops (setup +842.9 ps and +851.6 ps at WC, hold +8.8 ps and
-       +9.0 ps at BC) is taken after global routing with estimated
-       parasitics, not after detailed routing. Two attempts were made.
    * - Equivalence of the routed netlists (``make pnr``)
      - The root, the engine and the loader are proved equal to their RTL.
        The loader's proof used the netlist of a run with 473 router
@@ -92,16 +78,15 @@ Weaknesses
        contents for a read and a write of one register-file row at one edge,
        and make the one-port output unknown after a write. The last is the
        worst case, but a memory that differs in either of the first two
-       would break the wrappers. Layout places the macros but does not
-       route clean at their pins (see Missed figures).
+       would break the wrappers. Layout places and routes the macros by
+       their LEF views only.
    * - Timing of the full tops is a synthesis estimate
      - ``make synth`` meets 3,125 ps at the slow corner on both full-size
        tops, by the layout estimate of synthesis and with ideal clocks (the
        figures are in the README). Only the reduced tops and the units of
-       ``make pnr`` were placed, and only the root and the engine were
-       routed and timed after detailed routing. Synthesis builds for 0.8 of
-       the period and builds the buffer trees of the nets to macro pins
-       itself. The slack with ideal clocks moves by up to about 200 ps
+       ``make pnr`` were laid out and timed after detailed routing.
+       Synthesis builds for 0.8 of the period and builds the buffer trees
+       of the nets to macro pins itself. The slack with ideal clocks moves by up to about 200 ps
        between runs after small RTL changes.
    * - Random-start simulation in Verilator
      - An asynchronous reset whose net starts low has no falling edge in

@@ -79,9 +79,9 @@ repair registers for up to 512 SRAM macros.
 
 Every feature of the requirements is built, and the known-issues list holds
 no data corruption and no hang, so the RTL and its verification are ready for
-release 1.0. The release itself is held back by the layout sign-off, which
-`make pnr` does not pass: the router leaves violations at the pins of the RAM
-macros (see Measured results). [doc/known_issues.rst](doc/known_issues.rst)
+release 1.0. The five layouts of `make pnr` route clean and meet setup and
+hold at both corners (see Measured results), and the rest of the layout
+sign-off stands as the known-issues list gives it. [doc/known_issues.rst](doc/known_issues.rst)
 lists every missed figure, unrun check and known weakness.
 The specification of every port, packet and register is
 [doc/interface.rst](doc/interface.rst), the review of the plan is
@@ -224,11 +224,48 @@ five use one `syn/layout/config.mk` and the SDCs of `syn/`, at 3,125 ps for
 
 | Layout | Cells, area, utilization | Route and DRC | Setup WC / BC | Hold WC / BC | Equivalence |
 |---|---|---|---|---|---|
-| root | 12,258, 1,610 um2, 39.8% | every net routed, 0 violations | +965.0 / +1,541.9 ps | +49.7 / +10.8 ps | proved |
-| engine | 37,938, 4,237 um2, 15.1% | every net routed, 0 violations | +506.6 / +809.3 ps | +37.6 / +6.4 ps | proved |
-| loader | 39,768 after synthesis | fails: 419 violations at the macro pins after 20 iterations, extraction refused | not timed | not timed | proved, on the netlist of a run with 473 violations |
-| ground | 131,768, 19,258 um2, 36.6% | fails: unrouted nets, 3,075 violations after 3 iterations | +842.9 / +961.2 ps after global route | +42.4 / +8.8 ps after global route | proved by hand on the netlist after global route |
-| flight | 140,282, 20,383 um2, 36.8% | fails: unrouted nets, 3,324 violations after 3 iterations | +851.6 / +960.3 ps after global route | +42.9 / +9.0 ps after global route | undecided, which fails |
+| root | 12,258, 1,610 um2, 39.8% | every net routed, 0 violations | +965.0 / +1,541.9 ps | +49.7 / +10.8 ps | proved on an earlier run with the same figures |
+| engine | 37,938, 4,237 um2, 15.1% | every net routed, 0 violations | +506.6 / +809.3 ps | +37.6 / +6.4 ps | proved on an earlier run with the same figures |
+| loader | 45,641, 6,890 um2, 37.9% | every net routed, 0 violations | +1,004.6 / +1,580.4 ps | +44.1 / +10.1 ps | not run on this layout |
+| ground | 133,227, 19,432 um2, 36.8% | every net routed, 0 violations | +819.4 / +975.0 ps | +40.4 / +7.6 ps | not run on this layout |
+| flight | 140,934, 20,441 um2, 36.9% | every net routed, 0 violations | +569.4 / +838.4 ps | +39.8 / +8.0 ps | not run on this layout |
+
+Each row was measured by `make pnr-check-NAME` (for example `make
+pnr-check-ground`), one layout at a time with `PNR_CORES=3`. The slacks are
+taken after detailed routing, from the extracted parasitics. The flow took
+2 to 8 minutes a layout on a shared machine (root 141 s, loader 192 s,
+engine 231 s, ground 434 s, flight 471 s), and the router needed five to
+six iterations on each. The routed netlists of both
+tops also pass the check of the voted copies (6 voted registers, 480 copy
+bits each, where the synthesized netlists have 594). The layout drops the
+same bits from all three copies, and why was not examined.
+
+Every signal pin of `fakeregfile_128x64` and `fakeram_256x64` is a 24 nm
+square on M4 along one edge, and the macro's own M4 power rectangles start
+24 nm behind the pins. The macro placer puts each macro at an origin that
+puts its pins on the M4 tracks. Where an M5 track also crosses the pins,
+which depends on the macro's x origin, the router would drop vias onto them,
+and the via's enclosure and minimum-area patch would sit within the spacing
+of the power rectangles and of the macro's obstruction. The router cannot
+repair that, and these are the M4 spacing violations that earlier runs left
+at the register files' pins (the fakeram's obstruction covers its pins and
+keeps vias off them already).
+`syn/layout/macro_pins.tcl` therefore blocks the via layer above the pin
+column of every macro, so that each pin is reached by an M4 wire along its
+track from outside the macro, and it stops the layout if a pin is off its
+track. With the loader's netlist and placement and its register file
+moved 24 nm so that M5 tracks cross its pins, the router left 403
+violations after 20 iterations without the blockage, all in the strip
+behind those pins, and none with it (`make pnr-check-loader` with
+`MACRO_PLACEMENT_TCL` naming a script of `place_macro` lines for that
+placement, and with `POST_MACRO_PLACE_TCL` empty for the run without the
+blockage).
+
+`syn/pnr_check.py` prints, for every layout and also for one that fails,
+each macro's placement with the number of its pins off their tracks and
+crossed by an M5 track, and breaks any router violations down by rule and
+layer, by the two shapes involved (route, macro signal pin, macro power
+rectangle, macro obstruction, power grid) and by place on the macro.
 
 The synthesized netlists of both reduced tops, started from unknown values
 in the simulator, pass `smoke`, `scan_config_upset` and `repair_root_upset`,
