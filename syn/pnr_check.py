@@ -108,7 +108,7 @@ def read_layer_directions(path):
     with open(path) as text:
         for line in text:
             words = line.split()
-            if len(words) >= 2 and words[0] == "LAYER" and len(words) == 2:
+            if len(words) == 2 and words[0] == "LAYER":
                 layer = words[1]
             elif len(words) >= 2 and words[0] == "DIRECTION" and layer:
                 directions[layer] = words[1]
@@ -242,13 +242,17 @@ def read_def(path, lef_dir, directions):
                 macros[words[1]] = {"master": master, "origin": (int(match.group(1)), int(match.group(2))),
                                     "orient": match.group(3)}
             elif section == "NETS":
+                # Connections run from the net's name to its first option
                 if words[0] == "-":
                     net = words[1]
+                    words = words[2:]
                 if net is not None:
-                    for inst, pin in re.findall(r"\(\s*(\S+)\s+(\S+)\s*\)", line):
+                    ends = [index for index, word in enumerate(words) if word in ("+", ";")]
+                    connections = " ".join(words[:ends[0]] if ends else words)
+                    for inst, pin in re.findall(r"\(\s*(\S+)\s+(\S+)\s*\)", connections):
                         if inst in macros:
                             pin_nets[(inst, pin)] = net
-                    if "+" in words or ";" in words:
+                    if ends:
                         net = None
     if units is None:
         raise ReportError(f"{path}: no UNITS")
