@@ -1,14 +1,15 @@
 # Pin access of the RAM macros
 
 # Block the cut layer above each macro's signal pins, over the pins and the
-# strip inside the pin edge. Where a track of the layer above crosses a pin,
-# which depends on the macro's origin, the router drops a via onto the pin.
-# Its enclosure and minimum-area patch then lie within the spacing of the
-# macro's own power rectangles, which start 24 nm behind the pin, and of its
-# obstruction, and no router iteration can clear that. With the cut blocked,
-# every pin is reached by a wire on its own layer from outside the macro,
-# along the pin's track, so every pin must sit on a track. The macro placer
-# snaps the macros so that they do.
+# strip inside the pin edge that the macro's obstruction leaves free. The
+# router otherwise drops vias onto a pin or into that strip wherever a track
+# of the layer above runs over them. The via's enclosure and minimum-area
+# patch then lie within the spacing of the macro's own power rectangles,
+# which start 24 nm behind the pin, and of its obstruction, and the router
+# cannot always clear that in later iterations. With the cut blocked, every
+# pin is reached by a wire on its own layer from outside the macro, along
+# the pin's track, so every pin must sit on a track. The macro placer snaps
+# the macros so that they do.
 set pin_strip_depth 0.1
 
 set block [ord::get_db_block]

@@ -242,24 +242,35 @@ same bits from all three copies, and why was not examined.
 
 Every signal pin of `fakeregfile_128x64` and `fakeram_256x64` is a 24 nm
 square on M4 along one edge, and the macro's own M4 power rectangles start
-24 nm behind the pins. The macro placer puts each macro at an origin that
-puts its pins on the M4 tracks. Where an M5 track also crosses the pins,
-which depends on the macro's x origin, the router would drop vias onto them,
-and the via's enclosure and minimum-area patch would sit within the spacing
-of the power rectangles and of the macro's obstruction. The router cannot
-repair that, and these are the M4 spacing violations that earlier runs left
-at the register files' pins (the fakeram's obstruction covers its pins and
-keeps vias off them already).
+24 nm behind the pins. The register file's M4 obstruction starts 100 nm
+inside the edge, so M5 tracks always run over the pins or the free strip
+behind them, and the router drops vias there. The via's enclosure and
+minimum-area patch then sit within the spacing of the power rectangles and
+of the obstruction, and the router cannot always repair that: these are the
+M4 spacing violations that earlier runs left at the register files' pins.
+The fakeram's obstruction covers its pins and keeps vias off them already.
 `syn/layout/macro_pins.tcl` therefore blocks the via layer above the pin
-column of every macro, so that each pin is reached by an M4 wire along its
-track from outside the macro, and it stops the layout if a pin is off its
-track. With the loader's netlist and placement and its register file
-moved 24 nm so that M5 tracks cross its pins, the router left 403
-violations after 20 iterations without the blockage, all in the strip
-behind those pins, and none with it (`make pnr-check-loader` with
-`MACRO_PLACEMENT_TCL` naming a script of `place_macro` lines for that
-placement, and with `POST_MACRO_PLACE_TCL` empty for the run without the
-blockage).
+column and the strip behind it on every macro, so that each pin is reached
+by an M4 wire along its track from outside the macro. That needs every pin
+on an M4 track. The macro placer puts each macro at an origin that does
+so, and the script stops the layout if a pin is off its track.
+
+The violations without the blockage depend on the placement, and the fix
+was checked on three of them (`make pnr-check-NAME` with
+`POST_MACRO_PLACE_TCL` empty for the runs without the blockage, and
+`MACRO_PLACEMENT_TCL` naming a script of `place_macro` lines for a forced
+placement):
+
+| Layout and placement | Without the blockage | With it |
+|---|---|---|
+| ground, as placed by the macro placer | 9 after 7 iterations, all at two register files | 0 |
+| loader, as placed by the macro placer | 0 | 0 |
+| loader, register file moved 24 nm so that M5 tracks cross its pins | 403 after 20 iterations, all at the register file | 0 |
+
+Every violation left without the blockage was on M4, between a route at a
+register-file pin and that macro's power rectangles or obstruction
+(spacing, end-of-line and corner rules), in the strip just inside its pin
+edge.
 
 `syn/pnr_check.py` prints, for every layout and also for one that fails,
 each macro's placement with the number of its pins off their tracks and
