@@ -10,8 +10,7 @@ instead of failing the run.
 Features not built
 ------------------
 
-None. Every feature of the requirements is built in both builds. The
-layout sign-off of ``make pnr`` is not met, as listed under Missed figures.
+None. Every feature of the requirements is built in both builds.
 
 Failing tests
 -------------
@@ -44,12 +43,6 @@ it.
        stopped at their first kill and narrower builds were the second
        attempt at this figure. The specification's
        aim of 10 minutes for lint, elab and test is also missed.
-   * - Equivalence of the routed netlists (``make pnr``)
-     - ``make pnr`` proves the routed netlist of a layout only after that
-       layout has passed its report check, so no proof runs on the netlist
-       of a failed layout. The synthesized netlists of all five layouts are
-       proved equal to their RTL (``make pnr-eq-synth``). See the layout
-       row for which routed netlists were proved.
    * - Cover points of the test plan
      - One point of ``doc/test_plan.rst``, listed in
        ``dv/coverage/known_unhit.txt``, is not hit by any test. The verdict
@@ -77,12 +70,15 @@ Weaknesses
        their LEF views only.
    * - Timing of the full tops is a synthesis estimate
      - ``make synth`` meets 3,125 ps at the slow corner on both full-size
-       tops, by the layout estimate of synthesis and with ideal clocks (the
-       figures are in the README). Only the reduced tops and the units of
-       ``make pnr`` were laid out and timed after detailed routing.
-       Synthesis builds for 0.8 of the period and builds the buffer trees
-       of the nets to macro pins itself. The slack with ideal clocks moves by up to about 200 ps
-       between runs after small RTL changes.
+       tops by the layout estimate of synthesis (the figures are in the
+       README). With ideal clocks the same run gives the ground top +250.6 ps
+       but the flight top -116.8 ps, on the CRC path of the verdict stage.
+       That slack moves by up to about 300 ps between runs after small RTL
+       changes and with the number of synthesis threads. Only the reduced
+       tops and the units of ``make pnr`` were laid out, and they meet
+       setup and hold at both corners after detailed routing. Synthesis
+       builds for 0.8 of the period and builds the buffer trees of the nets
+       to macro pins itself.
    * - Random-start simulation in Verilator
      - An asynchronous reset whose net starts low has no falling edge in
        Verilator, so flops behind it are cleared only by the first clock
@@ -175,3 +171,22 @@ Weaknesses
        region markers in ``dv/coverage/exclusions.lcovrc``. The coverage
        summary does not report a marker that no longer matches, so a renamed
        function is counted again instead of being reported.
+   * - 512-macro tests near their run limit
+     - The tests of configurations 6 and 11 run in the simulator at about
+       140 cycles a second on an idle core, so the longest of them
+       (``repair_ecc_storm_512``) takes about 130 s of the 300 s that one
+       simulator run may take (``TOP_SIM_TIMEOUT``). On a machine loaded
+       far past its core count they run several times slower and fail by
+       that limit, as seen at a load of 10 to 40 on 8 cores.
+   * - RAM macro pins must sit on their tracks
+     - ``syn/layout/macro_pins.tcl`` keeps vias off the pins of the RAM
+       macros, so every pin is reached by an M4 wire along its track. The
+       layout therefore relies on the macro placer putting every pin on an
+       M4 track, and the script stops the layout if one is not, because
+       such a pin would have no access point.
+   * - Voted copy bits in the routed netlists
+     - The routed netlists of both reduced tops hold 480 bits in each of the
+       three copies of the voted registers, where their synthesized netlists
+       hold 594. The same bits are missing from every copy, so the check of
+       the copies passes, and the equivalence proofs of the routed netlists
+       pass. Which bits the layout drops and why was not examined.
