@@ -73,8 +73,8 @@ Weaknesses
        tops by the layout estimate of synthesis (the figures are in the
        README). With ideal clocks the same run gives the ground top +250.6 ps
        but the flight top -116.8 ps, on the CRC path of the verdict stage.
-       That slack moves by up to about 300 ps between runs after small RTL
-       changes and with the number of synthesis threads. Only the reduced
+       That slack has moved between -186 ps and +360 ps on the flight top
+       over small RTL changes and with the number of synthesis threads. Only the reduced
        tops and the units of ``make pnr`` were laid out, and they meet
        setup and hold at both corners after detailed routing. Synthesis
        builds for 0.8 of the period and builds the buffer trees of the nets
