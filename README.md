@@ -75,14 +75,17 @@ repair registers for up to 512 SRAM macros.
   points ([doc/test_plan.rst](doc/test_plan.rst)), line and branch coverage
   ([doc/coverage.rst](doc/coverage.rst)), SymbiYosys proofs of the block's
   invariants at small sizes, each also a concurrent assertion in the
-  simulator ([doc/formal.rst](doc/formal.rst)), and 41 one-line mutants.
+  simulator ([doc/formal.rst](doc/formal.rst)), and 42 one-line mutants,
+  41 of which run (the line of M41 is gone).
 
-Every feature of the requirements is built, and the known-issues list holds
-no data corruption and no hang, so the RTL and its verification are ready for
-release 1.0. The five layouts of `make pnr` route clean and meet setup and
-hold at both corners (see Measured results), and the rest of the layout
-sign-off stands as the known-issues list gives it. [doc/known_issues.rst](doc/known_issues.rst)
-lists every missed figure, unrun check and known weakness.
+This is release 1.0. Every feature of the requirements is built, the
+known-issues list holds no data corruption and no hang, and `make pnr` passes:
+the five layouts route with every net routed and no router violation, meet
+setup and hold at both corners, and have their routed netlists proved equal
+to the RTL, and the synthesized netlists of both reduced tops pass their
+netlist tests (see Layout). [doc/known_issues.rst](doc/known_issues.rst)
+lists every missed figure, unrun check and known weakness, among them the CI
+time on 2 cores and one cover point of the test plan that no test reaches.
 The specification of every port, packet and register is
 [doc/interface.rst](doc/interface.rst), the review of the plan is
 [doc/design_review.rst](doc/design_review.rst), and the register header for
@@ -101,9 +104,9 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the ground and flight builds |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level tests, directed and random on fixed seeds, ending with one `N passed, N failed` line |
-| `make coverage` | Line and branch coverage of `rtl/` merged over every Verilator run of `make test`, with the hit counts of the test plan's cover points; report in `build/coverage/report.txt` ([doc/coverage.rst](doc/coverage.rst)) |
+| `make coverage` | Line and branch coverage of `rtl/` merged by `verilator_coverage` over every Verilator run of `make test` and summarized by lcov, with the hit counts of the test plan's cover points; report in `build/coverage/report.txt` ([doc/coverage.rst](doc/coverage.rst)) |
 | `make formal` | The SymbiYosys proofs of `dv/formal` and the listed mutant equivalence proofs, one `PASS` or `FAIL` line per task ([doc/formal.rst](doc/formal.rst)) |
-| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (41 rows), each applied to a copy and run against its catching test |
+| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (42 rows, 41 run), each applied to a copy and run against its killing case, then its catching test |
 | `make synth` | Synthesis of both tops at the ASAP7 slow corner with the RAM macros, and the netlist check of the voted registers |
 | `make pnr` | Layout of the reduced tops and of the largest units at both corners, the report check, the equivalence proofs of the routed netlists and the netlist simulations (outside CI) |
 | `make model` | Murphi model of the link protocol (outside CI, needs rumur) |
@@ -225,16 +228,18 @@ fixes.
 | Analyzer repairs found against the exhaustive search, 10,000 maps | at least 98% | 100.00% | `make test` (`test-bira`) |
 | Boot load of 512 macros at t = 16, OTP word every 4 cycles | within 6,000 cycles | 5,324 cycles | `make test` (`test-loader`) |
 | One scrub pass of 512 macros, every macro restored | at most 6,500 cycles (specification) | 6,355 cycles | `make test` (`repair_scrub_pass_time`, configuration 11) |
-| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +655.3 ps by the layout estimate of synthesis, 163,056 cells; flight +653.8 ps, 171,559 cells | `make synth` (`test-synth` in `make test`) |
-| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.7% of lines and 98.8% of branches in total (ground top 96.5% and 94.2%, flight top 98.4% and 97.0% over their own RTL), 19 exclusions | `make coverage` |
-| Cover points of the test plan hit | every point | 143 of 154 (the 11 others listed in the known issues) | `make coverage` |
+| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +629.1 ps by the layout estimate of synthesis, 162,815 cells; flight +663.4 ps, 168,208 cells | `make synth` (`test-synth` in `make test`) |
+| Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +506.6 ps (engine, WC), worst hold slack +6.4 ps (engine, BC), every routed netlist proved equal to its RTL | `make pnr` |
+| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,025 of 4,030) and 98.9% of branches (1,923 of 1,945) in total by lcov (ground top 97.5% and 95.0%, flight top 98.8% and 97.3% over their own RTL), 19 exclusions | `make coverage` |
+| Cover points of the test plan hit | every point | 153 of 154 (the verdict stage's body queue is not reached, see the known issues) | `make coverage` |
 | Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 33 tasks pass: 13 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence; 184 s on 8 cores, 753 CPU s | `make formal JOBS=8` |
 | Mutants killed or waived | 30 or more, at most two waived | 39 of 41 killed, M06 and M17 waived (M17 proved equivalent by `make formal`) | `make mutants` |
 
-With ideal clocks, synthesis gives flight +188.7 ps but ground -527.6 ps,
-on the write-mask nets of one packet-buffer macro, whose buffer tree
-synthesis left to layout in that run. The figures of synthesis are
-estimates: the full-size tops are not laid out.
+With ideal clocks, the same synthesis run gives ground +250.6 ps but flight
+-116.8 ps, on the CRC path of the verdict stage. The figures of synthesis
+are estimates, because the full-size tops are not laid out, and the
+ideal-clock figure moves by several hundred picoseconds between runs (see
+the known issues).
 
 ### Layout
 
@@ -250,21 +255,26 @@ five use one `syn/layout/config.mk` and the SDCs of `syn/`, at 3,125 ps for
 
 | Layout | Cells, area, utilization | Route and DRC | Setup WC / BC | Hold WC / BC | Equivalence |
 |---|---|---|---|---|---|
-| root | 12,258, 1,610 um2, 39.8% | every net routed, 0 violations | +965.0 / +1,541.9 ps | +49.7 / +10.8 ps | proved on an earlier run with the same figures |
-| engine | 37,938, 4,237 um2, 15.1% | every net routed, 0 violations | +506.6 / +809.3 ps | +37.6 / +6.4 ps | proved on an earlier run with the same figures |
-| loader | 45,641, 6,890 um2, 37.9% | every net routed, 0 violations | +1,004.6 / +1,580.4 ps | +44.1 / +10.1 ps | not run on this layout |
-| ground | 133,227, 19,432 um2, 36.8% | every net routed, 0 violations | +819.4 / +975.0 ps | +40.4 / +7.6 ps | not run on this layout |
-| flight | 140,934, 20,441 um2, 36.9% | every net routed, 0 violations | +569.4 / +838.4 ps | +39.8 / +8.0 ps | not run on this layout |
+| root | 12,258, 1,610 um2, 39.8% | 12,355 nets routed, 0 violations | +965.0 / +1,541.9 ps | +49.7 / +10.8 ps | proved |
+| engine | 37,938, 4,237 um2, 15.1% | 42,948 nets routed, 0 violations | +506.6 / +809.3 ps | +37.6 / +6.4 ps | proved |
+| loader | 43,606, 6,630 um2, 37.7% | 43,549 nets routed, 0 violations | +1,112.8 / +1,625.9 ps | +30.0 / +11.5 ps | proved |
+| ground | 133,024, 19,399 um2, 36.7% | 132,973 nets routed, 0 violations | +862.5 / +971.8 ps | +43.0 / +9.3 ps | proved, control rule off (two clocks) |
+| flight | 137,638, 20,011 um2, 36.9% | 137,434 nets routed, 0 violations | +881.3 / +974.7 ps | +36.9 / +8.2 ps | proved, in two jobs |
 
-Each row was measured by `make pnr-check-NAME` (for example `make
-pnr-check-ground`), one layout at a time with `PNR_CORES=3`. The slacks are
-taken after detailed routing, from the extracted parasitics. The flow took
-2 to 8 minutes a layout on a shared machine (root 141 s, loader 192 s,
-engine 231 s, ground 434 s, flight 471 s), and the router needed five to
-six iterations on each. The routed netlists of both
-tops also pass the check of the voted copies (6 voted registers, 480 copy
-bits each, where the synthesized netlists have 594). The layout drops the
-same bits from all three copies, and why was not examined.
+Every row comes from one run of `make pnr PNR_CORES=6` from a clean clone,
+on 6 cores of the machine beside a CI run on the other two. It took 23.1
+minutes and 57.6 CPU minutes in all: synthesis, the five layouts (78 to 224 s
+each in the flow), the report checks, the equivalence proofs of the five
+routed netlists and the netlist simulations. The slacks are taken after
+detailed routing, from the extracted parasitics, and the router needed five
+to six iterations on each layout. A layout whose report check fails gets no
+equivalence proof. The flight proof runs in two jobs, because the only ASAP7
+flip-flop with an asynchronous reset stores the complement of its input in
+the checker's reading of the cell (see [tools/README.rst](tools/README.rst)
+and the known issues). The routed netlists of both tops also pass the check
+of the voted copies (6 voted registers, 480 copy bits each, where the
+synthesized netlists have 594; the layout drops the same bits from all three
+copies, and why was not examined).
 
 Every signal pin of `fakeregfile_128x64` and `fakeram_256x64` is a 24 nm
 square on M4 along one edge, and the macro's own M4 power rectangles start
@@ -306,14 +316,15 @@ rectangle, macro obstruction, power grid) and by place on the macro.
 
 The synthesized netlists of both reduced tops, started from unknown values
 in the simulator, pass `smoke`, `scan_config_upset` and `repair_root_upset`,
-and the flight netlist also `repair_scrub_upset`, with upsets forced on the
+the ground netlist also `mem_repair_upset` (74 upsets at its one macro) and
+the flight netlist `repair_scrub_upset`, with upsets forced on the
 flip-flops of every copy of the node, root and repair registers (review case
 S2). No control output is unknown in any cycle after reset: on both tops
 `otp_req_valid`, `scan_shift`, `scan_capture`, `scan_ce`, `bist_active`, the
 enables of `raw_req`, `repair_word`, `repair_ready` and the three interrupts,
 on the ground top `tp_in_ready`, `tp_out_valid` and, after `trst_n`,
 `tdo_en`, and on the flight top `s_axis_tready`, `m_axis_tvalid`, `pready`
-and `pslverr` (`make pnr-sim-ground`, `make pnr-sim-flight`). The netlist
-check of the voted copies passes on both tops (6 voted registers, 594 copy
-bits each). KLayout DRC and LVS and the simulation of the routed netlists
-were not run.
+and `pslverr` (`make pnr-sim-ground`, `make pnr-sim-flight`, both part of
+the `make pnr` run above). The netlist check of the voted copies passes on
+both synthesized tops (6 voted registers, 594 copy bits each). KLayout DRC
+and LVS and the simulation of the routed netlists were not run.
