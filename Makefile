@@ -19,6 +19,7 @@ UNIT_TESTS =
 TOP_TESTS =
 TEST_BUILDS =
 TEST_NEEDS =
+TEST_WEIGHTS =
 
 # Test targets that start first, longest first, so that short ones end the run. The
 # parts of the 512-macro configurations take several minutes each in the
@@ -162,7 +163,8 @@ synth-flight: | $(LOGS)
 test: | $(LOGS)
 	python3 dv/run_tests.py --jobs $(JOBS) --log-dir $(LOGS) --builds "$(TEST_BUILDS)" \
 	  --first "$(TEST_FIRST)" \
-	  --needs "$(TEST_NEEDS)" --limits "$(TEST_LIMITS)" --timeout $(TEST_TIMEOUT) \
+	  --needs "$(TEST_NEEDS)" --limits "$(TEST_LIMITS)" --weights "$(TEST_WEIGHTS)" \
+	  --timeout $(TEST_TIMEOUT) \
 	  --build-timeout $(BUILD_TIMEOUT) $(TOP_TESTS) $(UNIT_TESTS)
 
 # Apply each listed RTL fault to a copy and run its catching test

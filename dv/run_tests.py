@@ -38,10 +38,17 @@ class JobServer:
         self.path = os.path.join(self.folder, "fifo")
         os.mkfifo(self.path)
         self.fd = os.open(self.path, os.O_RDWR)
+        self.many_lock = threading.Lock()
         os.write(self.fd, b"+" * slots)
 
     def acquire(self):
         return os.read(self.fd, 1)
+
+    def acquire_many(self, count):
+        # One taker of several slots at a time, so that two of them cannot each
+        # hold part of what they need
+        with self.many_lock:
+            return [self.acquire() for _ in range(count)]
 
     def release(self, token):
         os.write(self.fd, token)
@@ -82,14 +89,15 @@ def pairs(text):
     return result
 
 
-def run_make(target, log_path, limit, jobs):
-    """Run one make target under the job server; kill its whole group at the limit.
+def run_make(target, log_path, limit, jobs, weight):
+    """Run one make target under the job server, holding weight slots for it; kill
+    its whole group at the limit.
 
     Returns the exit code, the wall time and the CPU seconds of the make and of
     every process that it waited for.
     """
     start = time.time()
-    token = jobs.acquire()
+    tokens = jobs.acquire_many(weight)
     try:
         with open(log_path, "w") as log:
             proc = subprocess.Popen(["make", "--no-print-directory", target], stdout=log,
@@ -108,7 +116,8 @@ def run_make(target, log_path, limit, jobs):
             proc.returncode = os.waitstatus_to_exitcode(status)
             code = "timeout" if expired.is_set() else proc.returncode
     finally:
-        jobs.release(token)
+        for token in tokens:
+            jobs.release(token)
     return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
@@ -117,6 +126,7 @@ class Runner:
         self.args = args
         self.known = load_known(args.known)
         self.limits = {name: int(value) for name, value in pairs(args.limits).items()}
+        self.weights = {name: int(value) for name, value in pairs(args.weights).items()}
         self.needs = {}
         for item in args.needs.split():
             target, _, builds = item.partition("=")
@@ -205,7 +215,9 @@ class Runner:
                         break
             build = choice in self.builds
             log_path = os.path.join(self.args.log_dir, choice + ".make.log")
-            code, seconds, cpu = run_make(choice, log_path, self.limit(choice, build), jobs)
+            weight = min(self.weights.get(choice, 1), self.args.jobs)
+            code, seconds, cpu = run_make(choice, log_path, self.limit(choice, build), jobs,
+                                          weight)
             with self.lock:
                 self.report(choice, code, log_path, seconds, cpu, build)
                 self.done[choice] = code == 0
@@ -249,6 +261,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--first", default="", help="test targets that start first")
+    parser.add_argument("--weights", default="",
+                        help="TARGET=SLOTS items for targets that use more than one core")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--known", default="dv/known_failures.txt")
     args = parser.parse_args()
