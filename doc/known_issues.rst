@@ -30,19 +30,19 @@ it.
    * - Figure
      - Best figure and reason
    * - CI time
-     - The whole ``.ci/run`` must end within 60 minutes on 2 cores. On 2
-       cores the first five stages (lint, elab, test, coverage and formal)
-       took 63.7 minutes, the test stage alone 54.0 minutes, and the mutant
-       stage takes about 79 CPU minutes, so the whole run is far over that
-       limit. It was stopped in its mutant stage and not measured to its end
-       on 2 cores (the README gives each stage that was measured). On 6 cores the whole run
-       took 48.3 minutes and 223 CPU minutes, against an aim of 30 minutes
-       on 8. The coverage instrumentation of every Verilator build, the
-       512-macro tests in the simulator (about 35 CPU minutes) and the
-       mutant copies are the largest shares. The compiler cache, mutants
-       stopped at their first kill and narrower builds were the second
-       attempt at this figure. The specification's
-       aim of 10 minutes for lint, elab and test is also missed.
+     - CI asks for the whole ``.ci/run`` within 100 CPU minutes and within
+       60 minutes on 2 cores. Measured to its end from a clean clone, it
+       took 69.9 minutes and 136.7 CPU minutes on 2 cores, and 26.1
+       minutes and 174.5 CPU minutes on all 8 cores, which meets the aim of
+       30 minutes there (the README gives every stage). The test stage took
+       79.2 CPU minutes against a share of 55, the mutant stage 41.8
+       against 25, the formal stage 10.0 against 12 and the coverage stage
+       5.0 against 5. The largest shares left are the Verilator builds of
+       the top-level and unit testbenches, the 512-macro tests in the
+       simulator, and the mutant copies, which recompile most of their
+       testbench's C++ because Verilator inlines the design. This was the
+       third attempt at the figure. The specification's aim of 10 minutes
+       for lint, elab and test is also missed.
    * - Cover points of the test plan
      - One point of ``doc/test_plan.rst``, listed in
        ``dv/coverage/known_unhit.txt``, is not hit by any test. The verdict
@@ -172,12 +172,15 @@ Weaknesses
        summary does not report a marker that no longer matches, so a renamed
        function is counted again instead of being reported.
    * - 512-macro tests near their run limit
-     - The tests of configurations 6 and 11 run in the simulator at about
-       140 cycles a second on an idle core, so the longest of them
-       (``repair_ecc_storm_512``) takes about 130 s of the 300 s that one
-       simulator run may take (``TOP_SIM_TIMEOUT``). On a machine loaded
-       far past its core count they run several times slower and fail by
-       that limit, as seen at a load of 10 to 40 on 8 cores.
+     - The simulator compiles a test of configurations 6 and 11 on several
+       threads and runs it at about 140 cycles a second on an idle core, so
+       the longest of them (``flight_software`` and ``repair_ecc_storm_512``)
+       take about 110 to 130 s of the 300 s that one simulator run may take
+       (``TOP_SIM_TIMEOUT``). Given one job slot each on a fully loaded
+       8-core machine, ``flight_software`` took 300.2 s and failed by that
+       limit, so each part of those configurations now holds three job
+       slots. A machine loaded by other work beside ``make test`` can still
+       slow them past the limit, as seen at a load of 10 to 40.
    * - RAM macro pins must sit on their tracks
      - ``syn/layout/macro_pins.tcl`` keeps vias off the pins of the RAM
        macros, so every pin is reached by an M4 wire along its track. The

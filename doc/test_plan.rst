@@ -784,8 +784,8 @@ Test configurations and run lengths
 -----------------------------------
 
 The simulator runs a test of the 512-macro configurations (6 and 11) at
-about 30 cycles a second, so the boot load alone costs about 190 CPU seconds
-there. Only the cases whose outcome depends on the macro count run at 512
+about 140 cycles a second on an idle core and at a fifth of that on a
+loaded machine, so the boot load alone costs 40 to 190 CPU seconds there. Only the cases whose outcome depends on the macro count run at 512
 macros: the boot-load figure (``mem_boot_load_time``), the scrub-pass figure
 (``repair_scrub_pass_time``), the ECC event tree
 (``repair_ecc_storm_512``), the repair bus at its full depth

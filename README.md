@@ -151,7 +151,7 @@ Verilator runs the top-level tests of the default ground and flight
 configurations (`CFG_SEL` 0 and 8) and the tests that start from random
 register values. The other configurations (`TOP_SIM_CFGS` in
 `dv/tb/top.mk`) run in the simulator, which compiles and runs one of their
-tests in 2 to 115 CPU seconds. The Verilator build of the 512-macro
+tests in 2 to about 380 CPU seconds. The Verilator build of the 512-macro
 testbench had not finished after 61 minutes on a loaded machine. A subset
 of the default configurations runs in both (`test-top-sim`), and so does
 every test that carries a proved property into the simulator. The tools
@@ -162,60 +162,63 @@ platform.
 
 ### Run time
 
-`.ci/run` prints the wall and CPU time of every stage. Two runs were started
-together from clean clones of commit `9722ab1` with
-`HOME=$(mktemp -d) CI=true taskset -c 2-7 bash -c 'time bash .ci/run'` (6 of
-the machine's 8 cores) and `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash -c
-'time bash .ci/run'` (2 cores), so each shared the machine's memory and disk
-with the other, and short checks of later fixes ran beside the 6-core run.
+`.ci/run` prints the wall and CPU time of every stage, and the test runner the
+wall and CPU time of every build and test target. Two whole runs were
+measured to their end, each from a clean clone with an empty `HOME` and an
+empty compiler cache, one after the other, so the two did not share the
+machine:
 
-| Stage | 6 cores, wall | 6 cores, CPU | 2 cores, wall | 2 cores, CPU |
+- 2 cores: `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash -c 'time bash
+  .ci/run'` on commit `1bd449f`, while a `make pnr` run used 6 of the other
+  cores.
+- All 8 cores: `HOME=$(mktemp -d) CI=true bash -c 'time bash .ci/run'` on
+  commit `4f63032`, alone on the machine. Between the two, the layout flow
+  (which CI does not run) and the documents changed, and the test runner
+  gave each part of the 512-macro configurations three job slots instead of
+  one. A first 8-core run of commit `35db23b` had one of those parts run into
+  the 300 s limit of a simulation (`flight_software` at 300.2 s, against 110 s
+  alone), and then filled the disk of the machine in its mutant stage, so it
+  was stopped and is not counted.
+
+| Stage | 2 cores, wall | 2 cores, CPU | 8 cores, wall | 8 cores, CPU |
 |---|---|---|---|---|
-| `make lint` | 41 s | 41 s | 42 s | 42 s |
-| `make elab` | 4 s | 4 s | 4 s | 4 s |
-| `make test` | 22.1 min | 124 min | 54.0 min | 105 min |
-| `make coverage` | 2.3 min | 5.2 min | 2.3 min | 3.7 min |
-| `make formal` | 5.0 min | 15.0 min | 6.7 min | 13.1 min |
-| `make mutants` (41 rows) | 18.2 min | 79 min | stopped, see below | |
-| whole `.ci/run` | 48.3 min | 223 min | not measured to its end | |
+| `make lint` | 35 s | 35 s | 36 s | 36 s |
+| `make elab` | 3 s | 3 s | 3 s | 3 s |
+| `make test` | 39.9 min | 79.2 min | 15.6 min | 113.4 min |
+| `make coverage` | 3.0 min | 5.0 min | 1.9 min | 5.1 min |
+| `make formal` | 5.1 min | 10.0 min | 1.5 min | 10.4 min |
+| `make mutants` (41 rows run) | 21.2 min | 41.8 min | 6.5 min | 44.9 min |
+| whole `.ci/run` | 69.9 min | 136.7 min | 26.1 min | 174.5 min |
 
-The 2-core run was stopped 7.5 minutes into its mutant stage, with 7 of the 41
-rows done (the costliest start first), so the whole run
-was not measured to its end on 2 cores. Its first five stages took 63.7
-minutes. The longest test target on 2 cores was `test-scan-net` (586 s of
-its 1,200 s limit). CI allows 120 minutes,
-and a run on 2 cores must stay within 60 minutes, which the test stage alone
-almost fills, so the whole run misses that limit (see
-[doc/known_issues.rst](doc/known_issues.rst)). The specification aims at 10
-minutes for lint, elab and test, which is also missed.
+Both runs passed: 862 test cases, 33 proofs and covers, 41 mutant rows (39
+killed, M06 and M17 waived), and the coverage check. The same work costs
+more CPU time on 8 cores than on 2, because the jobs slow each other down
+and the simulator takes every core it can get for its compile. CI asks for
+at most 100 CPU minutes and 60 minutes on 2 cores, and the specification
+aims at 10 minutes for lint, elab and test, so all three figures are missed
+(see [doc/known_issues.rst](doc/known_issues.rst)). The aim of 30 minutes
+on 8 cores is met. The largest shares of the
+2-core run were the test targets `test-scan-net` (452 CPU s), `test-loader`
+(306 CPU s) and the 512-macro configurations in the simulator (860 CPU s
+together), the two Verilator builds of the top-level testbench and its harness (521 CPU
+s), and the mutant rows of the packet path (106 to 186 CPU s each) and M11
+(511 CPU s, a build of the 64-node scan network at -O1).
 
-The mutant and formal stages were measured again alone, after each mutant
-row was given the case that kills it and the merger order proof a faster
-solver. Both ran with `JOBS=8` on the shared 8-core machine at a load of
-about 40, from an empty compiler cache that the unit test targets of the
-mutant rows had filled first (a whole `make test` was not run before them).
-`make formal JOBS=8` took 3.1 minutes and 12.6 CPU minutes, against 14.5 CPU
-minutes for the same proofs before. `make mutants JOBS=8` took 12.1 minutes
-and 45.5 CPU minutes. In that run 38 rows were killed and M06 and M17 waived,
-and M11 failed, because its case alone ran past the 300 s limit of its run
-unoptimized at 64 nodes. M11 builds at -O1 again since. The cases of M30 and
-M39 did not kill them in that run, so their whole tests ran (241 and 182 CPU
-seconds). They now name cases that kill them, and `make mutants
-MUTANT_ROWS="M11 M30 M39" JOBS=2` killed all three by their cases, M11 in
-462 CPU seconds, most of it the -O1 build at 64 nodes. The whole mutant stage was not
-measured again after these fixes. Neither stage meets the share that CI
-asks of it (25 CPU minutes for the mutants, 12 for the proofs).
+Against the run of commit `de12862` (198.8 CPU minutes on 8 cores), the CPU
+time was taken down by these changes, with every case, seed, proof, cover
+point, coverage data file and mutant row kept:
 
-Both runs measured commit `9722ab1`, in which three random-start tests
-failed (the harness read an egress word at the first edge of a random-start
-run), `make coverage` failed on their three missing data files, and three
-mutants (M11, M28 and M29) ran their unoptimized testbench into its
-wall-clock limit before its watchdog. The commits after it fix the harness
-and build those three rows at -O1. On the fixed tree, the three random-start
-tests pass, `make coverage` passes on the data of the 6-core run with those
-tests' data added, and the three rows are killed (`make mutants
-MUTANT_ROWS="M11 M28 M29"`). The whole run was not repeated after these
-fixes.
+- Only the cases whose outcome depends on the macro count run at 512 macros,
+  and three cases moved to the default configurations
+  ([doc/test_plan.rst](doc/test_plan.rst), Test configurations and run
+  lengths).
+- The unoptimized unit builds unroll no loop of more than four iterations,
+  which shrinks their C++ by 12 to 39%.
+- Each mutant row names the case that kills it, which runs first, alone and
+  in the one build that holds it, before the whole test.
+- The bounded merger proof uses a faster solver.
+- The scan network cover points compare chain lengths only when the active
+  set changes.
 
 ## Measured results
 
@@ -232,8 +235,8 @@ fixes.
 | Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +506.6 ps (engine, WC), worst hold slack +6.4 ps (engine, BC), every routed netlist proved equal to its RTL | `make pnr` |
 | Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,025 of 4,030) and 98.9% of branches (1,923 of 1,945) in total by lcov (ground top 97.5% and 95.0%, flight top 98.8% and 97.3% over their own RTL), 19 exclusions | `make coverage` |
 | Cover points of the test plan hit | every point | 153 of 154 (the verdict stage's body queue is not reached, see the known issues) | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 33 tasks pass: 13 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence; 184 s on 8 cores, 753 CPU s | `make formal JOBS=8` |
-| Mutants killed or waived | 30 or more, at most two waived | 39 of 41 killed, M06 and M17 waived (M17 proved equivalent by `make formal`) | `make mutants` |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 33 tasks pass: 13 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence; 88 s on 8 cores, 626 CPU s | `make formal` (8-core CI run) |
+| Mutants killed or waived | 30 or more, at most two waived | 39 of the 41 rows that run killed, M06 and M17 waived (M17 proved equivalent by `make formal`); M41 left the table with its line | `make mutants` |
 
 With ideal clocks, the same synthesis run gives ground +250.6 ps but flight
 -116.8 ps, on the CRC path of the verdict stage. The figures of synthesis
@@ -261,8 +264,9 @@ five use one `syn/layout/config.mk` and the SDCs of `syn/`, at 3,125 ps for
 | ground | 133,024, 19,399 um2, 36.7% | 132,973 nets routed, 0 violations | +862.5 / +971.8 ps | +43.0 / +9.3 ps | proved, control rule off (two clocks) |
 | flight | 137,638, 20,011 um2, 36.9% | 137,434 nets routed, 0 violations | +881.3 / +974.7 ps | +36.9 / +8.2 ps | proved, in two jobs |
 
-Every row comes from one run of `make pnr PNR_CORES=6` from a clean clone,
-on 6 cores of the machine beside a CI run on the other two. It took 23.1
+Every row comes from one run of `make pnr PNR_CORES=6` from a clean clone of
+commit `9473b10`, on 6 cores of the machine beside a CI run on the other
+two. It took 23.1
 minutes and 57.6 CPU minutes in all: synthesis, the five layouts (78 to 224 s
 each in the flow), the report checks, the equivalence proofs of the five
 routed netlists and the netlist simulations. The slacks are taken after
