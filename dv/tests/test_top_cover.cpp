@@ -24,14 +24,13 @@ uint64_t random_word(Harness& h, const RepairGeom& g) {
   return word;
 }
 
-// One REG_ACCESS capture through the TAP, already in REG_ACCESS, with an optional request
-RegResult tap_capture(Harness& h, bool request, uint32_t address) {
-  uint64_t shifted = request ? (static_cast<uint64_t>(address & 0xFFF) << 32) | (1ull << 45) : 0;
-  h.tap().shift_dr(TapDriver::to_bits(shifted, TAP_REG_ACCESS_BITS));
-  h.tap().run_idle(4);
-  h.tap_wait();
-  std::vector<bool> samples = h.tap().take_samples();
-  uint64_t value = TapDriver::from_bits(samples, 0, TAP_REG_ACCESS_BITS);
+// The REG_ACCESS scan of a read request of one address
+uint64_t reg_read_request(uint32_t address) {
+  return (static_cast<uint64_t>(address & 0xFFF) << 32) | (1ull << 45);
+}
+
+// The fields of one captured REG_ACCESS value
+RegResult reg_access_result(uint64_t value) {
   RegResult result;
   result.data = static_cast<uint32_t>(value);
   result.done = (value >> 32) & 1;
@@ -39,6 +38,16 @@ RegResult tap_capture(Harness& h, bool request, uint32_t address) {
   result.lost = (value >> 34) & 1;
   result.zero_bits = value >> 35;
   return result;
+}
+
+// One REG_ACCESS capture through the TAP, already in REG_ACCESS, with an optional request
+RegResult tap_capture(Harness& h, bool request, uint32_t address) {
+  uint64_t shifted = request ? reg_read_request(address) : 0;
+  h.tap().shift_dr(TapDriver::to_bits(shifted, TAP_REG_ACCESS_BITS));
+  h.tap().run_idle(4);
+  h.tap_wait();
+  std::vector<bool> samples = h.tap().take_samples();
+  return reg_access_result(TapDriver::from_bits(samples, 0, TAP_REG_ACCESS_BITS));
 }
 
 // Captures until a result is reported, at most tries times
@@ -239,8 +248,7 @@ CPN_TEST(cover_tap_back_to_back) {
   std::vector<std::vector<bool>> scans;
   for (uint32_t address : addresses) {
     expected.push_back(address == REG_ID ? h.cfg().idcode : ctrl_value(false, 16));
-    uint64_t shifted = (static_cast<uint64_t>(address & 0xFFF) << 32) | (1ull << 45);
-    scans.push_back(TapDriver::to_bits(shifted, TAP_REG_ACCESS_BITS));
+    scans.push_back(TapDriver::to_bits(reg_read_request(address), TAP_REG_ACCESS_BITS));
   }
 
   h.info("%zu read requests in chained scans", scans.size());
@@ -250,13 +258,8 @@ CPN_TEST(cover_tap_back_to_back) {
   std::vector<RegResult> results;
   int misses = 0;
   for (size_t scan = 0; scan < scans.size(); ++scan) {
-    uint64_t value = TapDriver::from_bits(samples, scan * TAP_REG_ACCESS_BITS, TAP_REG_ACCESS_BITS);
-    RegResult result;
-    result.data = static_cast<uint32_t>(value);
-    result.done = (value >> 32) & 1;
-    result.error = (value >> 33) & 1;
-    result.lost = (value >> 34) & 1;
-    result.zero_bits = value >> 35;
+    RegResult result = reg_access_result(
+        TapDriver::from_bits(samples, scan * TAP_REG_ACCESS_BITS, TAP_REG_ACCESS_BITS));
     h.check(!result.lost && result.zero_bits == 0, "scan %zu: lost %d, zero bits %llx", scan,
             result.lost, static_cast<unsigned long long>(result.zero_bits));
     if (result.done) results.push_back(result);
