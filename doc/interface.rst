@@ -650,6 +650,8 @@ Word     Bits    Field            Meaning
 2+3j     28:16   slot_offset      o, first bit of the slot in each frame
 3+3j     15:0    length_minus1    L - 1, longest chain of the core
 3+3j     19:16   capture_minus1   C - 1, capture window in cycles
+3+3j     20      compressed       Slot carries decompressor inputs (Test compression)
+3+3j     22:21   inputs_log2      log2 d, decompressor inputs 1, 2, 4 or 8
 4+3j     31:0    capture_ce_mask  Channels clocked during capture
 ======== ======= ================ =========================================
 
@@ -847,6 +849,7 @@ command
 MBIST with its engines busy, MBIST or REPAIR       Waits
 during the boot load
 REPAIR entry for a macro that does not exist       Entry skipped, counted in the ACK
+Compressed host with I_k + L_k greater than P       Configuration error, outcome in Test compression
 Failure log full                                   Entries counted, not logged
 ================================================== ==========================================
 
@@ -913,6 +916,8 @@ w_k + c          expect of channel c   value expected on ``scan_out[k][c]``
 2 w_k + c        mask of channel c     1 compares channel c, 0 ignores it
 ================ ===================== ============================================
 
+A compressed host has a slot of its own layout, given in Test compression.
+
 Frame bit i of a frame is the pattern's bit ``f * F + i``, where f is the frame
 number within the pattern, and a pattern's bit 0 is bit 0 of a payload word.
 Slots of different hosts may overlap, in which case each host reads the same
@@ -929,7 +934,8 @@ starts with the next payload word. A pattern therefore occupies
 a STREAM packet and span several packets.
 
 Host k shifts on the last L_k frames of every pattern (``length_minus1`` + 1)
-and ignores the first P - L_k. Its shifts are numbered by the shift index
+and ignores the first P - L_k. A compressed host also uses I_k warm-up
+frames before them (Test compression). Its shifts are numbered by the shift index
 j = 0 to L_k - 1, so shift j uses frame ``P - L_k + j``. A chain of L_k bits
 is therefore loaded completely by every pattern, and cores with chains of
 different lengths share one pattern. L_k greater than P is a configuration
@@ -950,7 +956,8 @@ Port                Value
 =================== ==========================================================
 ``scan_shift[k]``   High for exactly one cycle per shift
 ``scan_in[k]``      Loaded in the shift cycle with scan-in bits 0 to w_k - 1 of
-                    the frame, zero above w_k. Holds its value between shifts
+                    the frame, or the decompressor's channels 0 to w_k - 1
+                    for a compressed host, zero above w_k. Holds its value between shifts
                     (zero after reset)
 ``scan_capture[k]`` High for the C_k cycles of the capture window
 ``scan_ce[k]``      Bits 0 to w_k - 1 high in a shift cycle, ``capture_ce_mask``
@@ -1034,6 +1041,9 @@ Error                        Outcome at host k
 ============================ ==================================================
 o_k + s_k greater than F     Never shifts or compares, still captures
 L_k greater than P           Shifts on every frame, indices L_k - P to L_k - 1
+I_k + L_k greater than P     Compressed host: uses every frame, as if the
+                             pattern began with I_k + L_k - P more frames of
+                             zero inputs (Test compression)
 w_k greater than channels    Channels at and above ``channels`` are neither
                              driven nor compared
 ============================ ==================================================
@@ -1114,8 +1124,11 @@ Host word               12:8    Entries logged (1 to ``log_depth``)
 Host word               31:16   Failing shifts not logged, saturating at
                                 65,535
 Entry word a            15:0    Shift index j
-Entry word a            20:16   First failing channel
-Entry word b            31:0    Masked XOR vector
+Entry word a            20:16   First failing channel, or output when compacted
+Entry word a            21      Compacted: entry of a compressed host
+Entry word b            31:0    Masked XOR vector, or for a compacted entry
+                                the output XOR vector in 7:0 and the mask
+                                bits in 15:8 (Test compression)
 ======================= ======= ===========================================
 
 Bits not listed are zero. A packet holds at most 1,024 payload words when it
@@ -1156,6 +1169,191 @@ When the abort marker passes a host, the host abandons the pattern:
 The abort marker is not a capture marker, so the pattern number does not
 advance, and the next pattern carries the number of the aborted one. A
 CONFIG can follow the abort at once, because ``net_partial`` is low.
+
+Test compression
+~~~~~~~~~~~~~~~~
+
+A host can take its patterns compressed. The ``compressed`` field of its
+CONFIG record selects compression, and ``inputs_log2`` sets the number of
+decompressor inputs d_k = 2^``inputs_log2`` (1, 2, 4 or 8). Both fields are
+part of the voted node configuration. A compressed host expands d_k input
+bits per frame into its w_k scan-in channels with a linear decompressor, and
+compacts its w_k scan-out channels into eight outputs with an X-tolerant
+compactor before the compare. Compressed and uncompressed hosts can share
+one pattern, and a host can change mode between any two patterns. Both
+builds carry compression.
+
+Compressed slot
+^^^^^^^^^^^^^^^
+
+The slot of a compressed host holds d_k input bits and, with compare on,
+eight expect bits and eight mask bits for the compactor outputs, so s_k is
+d_k with compare off and d_k + 16 with compare on. ``channels_minus1`` still
+sets w_k, the channels that are driven and compacted, and w_k does not
+depend on d_k.
+
+================ ========================== ======================================
+Slot bit         Meaning                    Used as
+================ ========================== ======================================
+i                decompressor input i       injected at stage i x 32 / d_k
+d_k + o          expect of output o         value expected on compactor output o
+d_k + 8 + o      mask of output o           1 compares output o, 0 ignores it
+================ ========================== ======================================
+
+Here i runs from 0 to d_k - 1 and o from 0 to 7.
+
+Warm-up and shift frames
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A compressed host needs I_k = 32 / d_k warm-up frames (32, 16, 8 or 4) before
+its first shift. It uses the last I_k + L_k frames of every pattern and
+ignores the frames before them. The first I_k frames it uses are warm-up
+frames, which load the decompressor and pulse neither ``scan_shift`` nor
+``scan_ce``, compare nothing and keep ``scan_in`` as it was. Frame
+``P - L_k + j`` is shift j, for j = 0 to L_k - 1, exactly as for an
+uncompressed host, so shift indices count shift frames only and frames
+``P - L_k - I_k`` to ``P - L_k - 1`` are the warm-up frames. A pattern that
+holds a compressed host must therefore have P of at least I_k + L_k.
+
+Decompressor
+^^^^^^^^^^^^
+
+The decompressor is the host's PRPG register of Logic BIST (PRPG and phase
+shifter), with the same polynomial and phase shifter. The host has one such
+register, because a logic BIST run and a streamed pattern never overlap.
+
+Number the frames that the host uses in a pattern u = 0, 1, 2 and so on,
+so that frame u = I_k + j is shift j. Let ``R_u`` be the register after used
+frame u. The register is cleared at the first frame the host uses
+(``R_-1 = 0``), and at every used frame it steps once and takes the frame's input
+bits:
+
+``R_u = step(R_(u-1)) XOR V_u``
+
+Here step is the PRPG step of Logic BIST and ``V_u`` is zero except at the
+injection stages, where bit i x 32 / d_k of ``V_u`` is input bit i of frame u.
+
+===== ================================ ======================================
+d_k   Injection stages (input 0 first) Warm-up frames I_k
+===== ================================ ======================================
+1     0                                32
+2     0, 16                            16
+4     0, 8, 16, 24                     8
+8     0, 4, 8, 12, 16, 20, 24, 28      4
+===== ================================ ======================================
+
+The stages of a smaller d_k are among those of a larger one. No bit reaches
+stage 31 and steps out during the warm-up, so after it bit
+``i x 32 / d_k + m`` of ``R_(I_k - 1)`` is input i of warm-up frame
+``I_k - 1 - m`` (m = 0 to I_k - 1). The warm-up can therefore set the register
+to any of its 2^32 values.
+
+In shift j (used frame u = I_k + j) channel c takes
+
+``scan_in[k][c] = parity(R_u & TAPS[c])``
+
+for c below w_k, with ``TAPS`` of PRPG and phase shifter, and zero at and
+above w_k. ``scan_ce`` has bits 0 to w_k - 1 high in the shift cycle, as
+uncompressed. The phase shifter's 32 by 32 matrix of ``TAPS`` is
+nonsingular, so with the state after the warm-up free, any values of the 32
+channels at shift 0 can be reached, and a test can solve for the inputs that
+place given care bits on given chains and shifts by linear algebra over
+GF(2).
+
+Compactor and compare
+^^^^^^^^^^^^^^^^^^^^^
+
+The compactor maps the sampled scan-out of a shift onto eight outputs. Let y
+be ``scan_out[k]`` sampled at the rising edge that ends the shift cycle, with
+channels at and above w_k taken as zero. Output o is the parity of the
+channels c of y whose row in the table below has bit o set. Every channel
+feeds a distinct set of exactly three outputs, and each output takes twelve
+channels. Channels at and above w_k feed nothing.
+
+======= ====== ======= ====== ======= ====== ======= ======
+Channel Row    Channel Row    Channel Row    Channel Row
+======= ====== ======= ====== ======= ====== ======= ======
+0       0x0B   8       0x23   16      0x15   24      0x49
+1       0x16   9       0x46   17      0x2A   25      0x92
+2       0x2C   10      0x8C   18      0x54   26      0x25
+3       0x58   11      0x19   19      0xA8   27      0x4A
+4       0xB0   12      0x32   20      0x51   28      0x94
+5       0x61   13      0x64   21      0xA2   29      0x29
+6       0xC2   14      0xC8   22      0x45   30      0x52
+7       0x85   15      0x91   23      0x8A   31      0xA4
+======= ====== ======= ====== ======= ====== ======= ======
+
+With compare on, the outputs of shift j are compared with the expect bits of
+the frame of shift j, the same alignment as an uncompressed compare. Output o
+mismatches when its mask bit is 1 and it differs from its expect bit. The
+masked output XOR vector has bit o set for every mismatching output, and a
+shift with a nonzero vector is a failing shift. It sets the sticky fail and is
+logged and counted as an uncompressed failing shift is.
+
+Two distinct sets of three outputs share at most two outputs. A channel that
+carries unknown values in a shift is left out by clearing the mask bits of
+its three outputs, and an error on any other single channel of that shift
+still shows on at least one compared output.
+
+Log entries of a compressed host
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An entry of a compressed host has the ``compacted`` bit set in its entry word
+a (FAIL_LOG). Its channel field holds the first failing output (the lowest
+set bit of the output XOR vector), and its entry word b holds the output XOR
+vector in bits 7:0 and the shift's eight mask bits in bits 15:8, with bits
+31:16 zero. An entry whose mask bits are all ones and whose XOR vector equals
+one row of the table names that row's channel as the failing channel. Any
+other entry, with an output masked or several channels failing at once,
+shows only that the shift failed. You find the channels by running the
+pattern again with the host uncompressed. Three failing channels can give
+the row of a fourth, so an entry that matches a row is a diagnosis, not a
+proof.
+
+Latency
+^^^^^^^
+
+A compressed host has the latencies of an uncompressed one. The word that
+completes a shift frame gives the shift cycle t + k + 3 of Scan ports, and a
+word that completes a warm-up frame gives no shift. A compressed failing
+shift is logged in the same cycle after its shift as an uncompressed one, so
+the merger's log read, ``net_drained`` and K of Pattern flow hold for every
+mix of hosts.
+
+Errors and other modes
+^^^^^^^^^^^^^^^^^^^^^^
+
+I_k + L_k greater than P is a configuration error of a compressed host. The
+host then uses every frame of the pattern and behaves as if the pattern had
+``I_k + L_k - P`` more frames at its start whose inputs are all zero. Frame f
+is used frame ``u = f + I_k + L_k - P``, frames with u below I_k are warm-up
+frames, and the others are shifts j = u - I_k. With P of at most L_k there is
+no warm-up frame, and the shifts carry indices L_k - P to L_k - 1 as for an
+uncompressed host. The register starts from zero, so chains of such a host
+can still be loaded, but the state after a shortened warm-up cannot take
+every value.
+
+A compressed slot past the frame (o_k + s_k greater than F) never completes,
+so the host never steps its decompressor, shifts or compares, and still
+captures.
+
+A logic BIST run ignores ``compressed`` and ``inputs_log2`` and runs the
+host's w_k channels directly, as Logic BIST describes. The run loads its seed
+into the shared register, and the next streamed pattern clears it at its
+first used frame, so a run and a compressed pattern can follow each other
+in either order.
+
+Mixed patterns
+^^^^^^^^^^^^^^
+
+Every host in a pattern sees the same P, so a compressed host lengthens the
+pattern of every host in it by its I_k warm-up frames. In those frames the
+slots of uncompressed hosts are padding. With 63 uncompressed hosts of
+500-bit chains and one compressed host at d_k = 1, P grows from 500 to 532,
+and at most 94% of the stream reaches chains. Group compressed hosts in
+patterns of their own, or give them d_k = 8 (four warm-up frames) where they
+share a pattern with uncompressed hosts. The stream efficiency of
+Throughput is given for uncompressed patterns.
 
 Logic BIST
 ~~~~~~~~~~

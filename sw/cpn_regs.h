@@ -228,6 +228,34 @@
 #define CPN_ERROR_HUNT_SHIFT  16u
 #define CPN_ERROR_HUNT_MASK   0xFFFF0000u
 
+/* CONFIG node record, second word (payload word 3 + 3j): compression fields */
+#define CPN_CONFIG_COMPRESSED_SHIFT  20u
+#define CPN_CONFIG_COMPRESSED_MASK   0x00100000u
+#define CPN_CONFIG_INPUTS_LOG2_SHIFT 21u
+#define CPN_CONFIG_INPUTS_LOG2_MASK  0x00600000u
+
+/* Test compression: warm-up frames and injection stage of input i for d = 1 << log2 */
+#define CPN_COMPRESS_WARMUP_FRAMES(log2)   (32u >> (log2))
+#define CPN_COMPRESS_INJECT_STAGE(i, log2) ((i) * (32u >> (log2)))
+#define CPN_COMPACT_OUTPUTS 8u
+
+/* Compactor outputs fed by channels 0 to 31, one row a channel */
+#define CPN_COMPACTOR_ROWS                                                  \
+  {0x0Bu, 0x16u, 0x2Cu, 0x58u, 0xB0u, 0x61u, 0xC2u, 0x85u,                  \
+   0x23u, 0x46u, 0x8Cu, 0x19u, 0x32u, 0x64u, 0xC8u, 0x91u,                  \
+   0x15u, 0x2Au, 0x54u, 0xA8u, 0x51u, 0xA2u, 0x45u, 0x8Au,                  \
+   0x49u, 0x92u, 0x25u, 0x4Au, 0x94u, 0x29u, 0x52u, 0xA4u}
+
+/* FAIL_LOG entry words */
+#define CPN_FAIL_ENTRY_INDEX_MASK       0x0000FFFFu
+#define CPN_FAIL_ENTRY_CHANNEL_SHIFT    16u
+#define CPN_FAIL_ENTRY_CHANNEL_MASK     0x001F0000u
+#define CPN_FAIL_ENTRY_COMPACTED_SHIFT  21u
+#define CPN_FAIL_ENTRY_COMPACTED_MASK   0x00200000u
+#define CPN_FAIL_COMPACT_XOR_MASK       0x000000FFu
+#define CPN_FAIL_COMPACT_MASK_SHIFT     8u
+#define CPN_FAIL_COMPACT_MASK_MASK      0x0000FF00u
+
 /* LBIST payload: words 0 to 2, then three words per host in the map */
 #define CPN_LBIST_PATTERNS_MASK  0x0000FFFFu
 #define CPN_LBIST_MAP_LO_WORD    1u

@@ -1,7 +1,7 @@
 # Top-level tests of both builds
 
 # Bind files in dv/tb/bind carry assertions and cover points on modules of the design
-TOP_TB_SOURCES := dv/tb/tb_cfg_pkg.sv dv/tb/tb_top.sv $(sort $(wildcard dv/tb/bind/*.sv))
+TOP_TB_SOURCES := dv/tb/tb_prpg_pkg.sv dv/tb/tb_cfg_pkg.sv dv/tb/tb_top.sv $(sort $(wildcard dv/tb/bind/*.sv))
 TOP_TB_HEADERS = $(wildcard dv/tb/*.svh)
 TOP_FILE_LISTS = $(wildcard rtl/ground.f rtl/flight.f dv/macros/macros.f)
 TOP_RTL_SOURCES = $(call list_sources,$(TOP_FILE_LISTS))

@@ -559,6 +559,8 @@ package cpn_pkg;
   typedef struct packed {
     logic                    active;
     logic                    compare;
+    logic                    compressed;
+    logic [1:0]              inputs_log2;
     logic [4:0]              channels_minus1;
     logic [FRAME_W-1:0]      slot_offset;
     logic [SHIFT_W-1:0]      length_minus1;
@@ -674,6 +676,76 @@ package cpn_pkg;
     logic [1:0]                  reserved_lo;
     logic [NODE_W-1:0]           host;
   } cpn_lbist_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Test compression
+  // ---------------------------------------------------------------------------
+
+  localparam int COMPACT_OUTPUTS = 8;
+  localparam int MAX_COMPRESS_INPUTS = 8;
+
+  // Compactor: row c gives the three outputs that channel c feeds. Rows are
+  // listed from channel 31 down to channel 0.
+  localparam logic [MAX_CHANNELS-1:0][COMPACT_OUTPUTS-1:0] COMPACTOR_ROWS = {
+      8'hA4,
+      8'h52,
+      8'h29,
+      8'h94,
+      8'h4A,
+      8'h25,
+      8'h92,
+      8'h49,
+      8'h8A,
+      8'h45,
+      8'hA2,
+      8'h51,
+      8'hA8,
+      8'h54,
+      8'h2A,
+      8'h15,
+      8'h91,
+      8'hC8,
+      8'h64,
+      8'h32,
+      8'h19,
+      8'h8C,
+      8'h46,
+      8'h23,
+      8'h85,
+      8'hC2,
+      8'h61,
+      8'hB0,
+      8'h58,
+      8'h2C,
+      8'h16,
+      8'h0B
+  };
+
+  // Warm-up frames of a compressed host, 32 / d
+  function automatic logic [5:0] cpn_warmup_frames(input logic [1:0] inputs_log2);
+    return 6'd32 >> inputs_log2;
+  endfunction
+
+  // Decompressor injection: input i enters stage i * 32 / d
+  function automatic logic [WORD_W-1:0] cpn_inject(input logic [MAX_COMPRESS_INPUTS-1:0] inputs,
+                                                   input logic [1:0] inputs_log2);
+    logic [WORD_W-1:0] vector;
+    vector = '0;
+    for (int i = 0; i < MAX_COMPRESS_INPUTS; i++) begin
+      if (i < (1 << inputs_log2)) vector[i*(32>>inputs_log2)] = inputs[i];
+    end
+    return vector;
+  endfunction
+
+  // Compactor outputs of one sampled scan-out vector
+  function automatic logic [COMPACT_OUTPUTS-1:0] cpn_compact(input logic [MAX_CHANNELS-1:0] sample);
+    logic [COMPACT_OUTPUTS-1:0] outputs;
+    outputs = '0;
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      if (sample[c]) outputs = outputs ^ COMPACTOR_ROWS[c];
+    end
+    return outputs;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // MBIST

@@ -253,6 +253,8 @@ module cpn_net_root
     record.cfg.slot_offset = record_word0[16+:FRAME_W];
     record.cfg.length_minus1 = record_word1[15:0];
     record.cfg.capture_minus1 = record_word1[19:16];
+    record.cfg.compressed = record_word1[20];
+    record.cfg.inputs_log2 = record_word1[22:21];
     record.cfg.capture_ce_mask = pkt.data;
   end
 
