@@ -33,8 +33,10 @@ std::vector<uint32_t> config_payload(int frames, int frame_bits, bool clear_othe
                     (record.compare ? 1u << 9 : 0) |
                     ((static_cast<uint32_t>(record.channels - 1) & 0x1F) << 10) |
                     ((static_cast<uint32_t>(record.slot_offset) & 0x1FFF) << 16));
+    const int inputs_log2 = std::max(0, compress_inputs_log2(record.inputs));
     words.push_back((static_cast<uint32_t>(record.length - 1) & 0xFFFF) |
-                    ((static_cast<uint32_t>(record.capture - 1) & 0xF) << 16));
+                    ((static_cast<uint32_t>(record.capture - 1) & 0xF) << 16) |
+                    (record.compressed ? 1u << 20 : 0) | (static_cast<uint32_t>(inputs_log2) << 21));
     words.push_back(record.capture_ce_mask);
   }
   return words;
@@ -56,6 +58,14 @@ void CoreModel::set_chain_length(int channel, int length) {
 
 void CoreModel::clear_state() {
   for (auto& ring : ring_) std::fill(ring.begin(), ring.end(), 0);
+}
+
+std::vector<uint8_t> CoreModel::chain(int channel) const {
+  std::vector<uint8_t> cells;
+  if (channel < 0 || channel >= static_cast<int>(ring_.size())) return cells;
+  const auto& ring = ring_[channel];
+  for (size_t i = 0; i < ring.size(); ++i) cells.push_back(ring[(head_[channel] + i) % ring.size()]);
+  return cells;
 }
 
 uint32_t CoreModel::scan_out() const {
@@ -113,6 +123,18 @@ PatternGen::PatternGen(int num_nodes, int channels, uint64_t seed) : channels_(c
   for (int k = 0; k < num_nodes; ++k) cores_.emplace_back(k, channels, 1);
   config_.node.resize(num_nodes);
   node_mismatch_.assign(num_nodes, 0.0);
+  last_inputs_.resize(num_nodes);
+  last_scan_in_.resize(num_nodes);
+  last_outputs_.resize(num_nodes);
+}
+
+void PatternGen::set_compressed_inputs(int node, std::vector<uint32_t> inputs_per_used_frame) {
+  given_inputs_[node] = std::move(inputs_per_used_frame);
+}
+
+void PatternGen::set_compressed_compare(int node,
+                                        std::vector<std::pair<uint8_t, uint8_t>> expect_mask_per_shift) {
+  given_compare_[node] = std::move(expect_mask_per_shift);
 }
 
 uint64_t PatternGen::scan_bits_per_pattern() const {
@@ -146,6 +168,10 @@ std::vector<uint32_t> PatternGen::pattern(double mismatch_rate, double unmask_ra
     const int w = node.channels;
     const uint32_t ce = width_mask(w) & channel_mask;
     const double node_rate = std::max(mismatch_rate, node_mismatch_[k]);
+    if (node.compressed) {
+      compressed_slots(static_cast<int>(k), node_rate, unmask_rate, words);
+      continue;
+    }
     int first_frame = std::max(0, frames - node.length);
     for (int f = first_frame; f < frames; ++f) {
       uint64_t base = static_cast<uint64_t>(f) * frame_bits + node.slot_offset;
@@ -178,7 +204,82 @@ std::vector<uint32_t> PatternGen::pattern(double mismatch_rate, double unmask_ra
     if (!node.active) continue;
     for (int i = 0; i < node.capture; ++i) cores_[k].capture(node.capture_ce_mask & channel_mask);
   }
+  given_inputs_.clear();
+  given_compare_.clear();
   return words;
+}
+
+// Slots of one compressed host, and its core's shifts
+void PatternGen::compressed_slots(int k, double mismatch_rate, double unmask_rate,
+                                  std::vector<uint32_t>& words) {
+  const NodeConfig& node = config_.node[k];
+  const int frames = config_.frames;
+  const int frame_bits = config_.frame_bits;
+  const int inputs = node.inputs;
+  const int inputs_log2 = std::max(0, compress_inputs_log2(inputs));
+  const int warmup = node.warmup();
+  const int used = warmup + node.length;
+  const int first_used = frames - used;  // negative: frames before the pattern
+  const uint32_t channel_mask = width_mask(channels_);
+  const uint32_t width = width_mask(node.channels);
+  const uint32_t ce = width & channel_mask;
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  auto put = [&](uint64_t bit, uint32_t value) {
+    words[bit / 32] = (words[bit / 32] & ~(1u << (bit % 32))) | ((value & 1u) << (bit % 32));
+  };
+  const auto given_inputs = given_inputs_.find(k);
+  const auto given_compare = given_compare_.find(k);
+  last_inputs_[k].assign(used, 0);
+  last_scan_in_[k].clear();
+  last_outputs_[k].clear();
+
+  uint32_t state = 0;
+  for (int u = 0; u < used; ++u) {
+    const int f = first_used + u;
+
+    // Inputs of the frame, zero for frames before the pattern
+    uint32_t frame_inputs = 0;
+    if (f >= 0) {
+      if (given_inputs != given_inputs_.end() && u < static_cast<int>(given_inputs->second.size()))
+        frame_inputs = given_inputs->second[u];
+      else
+        frame_inputs = static_cast<uint32_t>(rng_());
+      frame_inputs &= width_mask(inputs);
+    }
+    last_inputs_[k][u] = frame_inputs;
+    state = decompress_step(state, frame_inputs, inputs_log2);
+    if (f < 0) continue;
+    const uint64_t base = static_cast<uint64_t>(f) * frame_bits + node.slot_offset;
+    for (int i = 0; i < inputs; ++i) put(base + i, frame_inputs >> i);
+    if (u < warmup) {
+      // Warm-up frames carry expect and mask bits that nothing reads
+      continue;
+    }
+
+    // Shift j: scan_in from the register, compare on the compacted scan-out
+    const int j = u - warmup;
+    const uint32_t scan_in = decompress_channels(state, 32) & width & channel_mask;
+    const uint8_t outputs = compact(cores_[k].scan_out() & width);
+    last_scan_in_[k].push_back(scan_in);
+    last_outputs_[k].push_back(outputs);
+    if (node.compare) {
+      uint8_t expect = outputs, mask = 0;
+      if (given_compare != given_compare_.end() && j < static_cast<int>(given_compare->second.size())) {
+        expect = given_compare->second[j].first;
+        mask = given_compare->second[j].second;
+      } else {
+        for (int o = 0; o < COMPACT_OUTPUTS; ++o) {
+          if (uniform(rng_) < mismatch_rate) expect ^= static_cast<uint8_t>(1u << o);
+          if (!(uniform(rng_) < unmask_rate)) mask |= static_cast<uint8_t>(1u << o);
+        }
+      }
+      for (int o = 0; o < COMPACT_OUTPUTS; ++o) {
+        put(base + inputs + o, expect >> o);
+        put(base + inputs + COMPACT_OUTPUTS + o, mask >> o);
+      }
+    }
+    cores_[k].shift(scan_in, ce);
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -265,6 +366,12 @@ void ScanBench::set_unknown_channel(int node, int channel, uint64_t seed) {
   pin_cores_[node].set_unknown_channel(channel, seed);
 }
 
+std::vector<uint8_t> ScanBench::loaded_chain(int node, int channel) const {
+  const auto& loaded = hosts_[node].loaded;
+  if (channel < 0 || channel >= static_cast<int>(loaded.size())) return {};
+  return loaded[channel];
+}
+
 void ScanBench::set_chain_length(int node, int channel, int length) {
   model_cores_[node].set_chain_length(channel, length);
   pin_cores_[node].set_chain_length(channel, length);
@@ -298,6 +405,8 @@ bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
     record.length = static_cast<int>(w1 & 0xFFFF) + 1;
     record.capture = static_cast<int>((w1 >> 16) & 0xF) + 1;
     record.capture_ce_mask = w2;
+    record.compressed = (w1 >> 20) & 1;
+    record.inputs = 1 << ((w1 >> 21) & 3);
     next.node[node] = record;
     named[node] = true;
   }
@@ -339,6 +448,10 @@ void ScanBench::take_frames(bool pattern_complete) {
     HostState& host = hosts_[k];
     if (!node.active || node.slot_offset + node.slot_bits() > frame_bits) continue;
     const int w = node.channels;
+    if (node.compressed) {
+      compressed_frames(k, available);
+      continue;
+    }
     if (host.next_frame < 0) host.next_frame = std::max(0, frames - node.length);
     while (host.next_frame < frames) {
       const int f = host.next_frame;
@@ -358,6 +471,7 @@ void ScanBench::take_frames(bool pattern_complete) {
       shift.scan_in = scan_in & channel_mask;
       shift.ce = width_mask(w) & channel_mask;
       shift.out = model_cores_[k].scan_out();
+      shift.last = shift.index == node.length - 1;
       host.queue.push_back(shift);
 
       // Compare under mask; channels at and above the core's own are not compared
@@ -381,6 +495,77 @@ void ScanBench::take_frames(bool pattern_complete) {
       model_cores_[k].shift(shift.scan_in, shift.ce);
       ++host.next_frame;
     }
+  }
+}
+
+// Frames of one compressed host: warm-up frames step the decompressor only, and each
+// shift frame steps it, shifts its channels and compares the compacted scan-out
+void ScanBench::compressed_frames(int k, size_t available) {
+  const NodeConfig& node = config_.node[k];
+  HostState& host = hosts_[k];
+  const int frames = config_.frames;
+  const int frame_bits = config_.frame_bits;
+  const int inputs = node.inputs;
+  const int inputs_log2 = std::max(0, compress_inputs_log2(inputs));
+  const int warmup = node.warmup();
+  const int first_used = frames - warmup - node.length;
+  const uint32_t channel_mask = width_mask(channels_);
+  const uint32_t width = width_mask(node.channels);
+
+  // Cleared at the first used frame; frames before the pattern bring zero inputs
+  if (host.next_frame < 0) {
+    host.next_frame = std::max(0, first_used);
+    host.decompressor = 0;
+    for (int f = first_used; f < 0; ++f) host.decompressor = decompress_step(host.decompressor, 0, inputs_log2);
+  }
+  while (host.next_frame < frames) {
+    const int f = host.next_frame;
+    const size_t base = static_cast<size_t>(f) * frame_bits + node.slot_offset;
+    if (base + node.slot_bits() > available) break;
+    uint32_t frame_inputs = 0;
+    uint8_t expect = 0, mask = 0;
+    for (int i = 0; i < inputs; ++i) frame_inputs |= static_cast<uint32_t>(pattern_bits_[base + i]) << i;
+    if (node.compare) {
+      for (int o = 0; o < COMPACT_OUTPUTS; ++o) {
+        expect |= static_cast<uint8_t>(pattern_bits_[base + inputs + o] << o);
+        mask |= static_cast<uint8_t>(pattern_bits_[base + inputs + COMPACT_OUTPUTS + o] << o);
+      }
+    }
+    host.decompressor = decompress_step(host.decompressor, frame_inputs, inputs_log2);
+    ++host.next_frame;
+    const int u = f - first_used;
+    if (u < warmup) continue;
+
+    ExpectedScan shift;
+    shift.pattern = pattern_count_;
+    shift.index = u - warmup;
+    shift.scan_in = decompress_channels(host.decompressor, 32) & width & channel_mask;
+    shift.ce = width & channel_mask;
+    shift.out = model_cores_[k].scan_out();
+    shift.last = shift.index == node.length - 1;
+    host.queue.push_back(shift);
+
+    // Compare the compacted scan-out under the mask bits
+    if (node.compare) {
+      const uint8_t outputs = compact(shift.out & width & channel_mask);
+      const uint8_t xor_vector = static_cast<uint8_t>((outputs ^ expect) & mask);
+      if (xor_vector) {
+        ++failing_shifts_;
+        sticky_ |= 1ull << k;
+        HostLog& log = logs_[pattern_count_].hosts[k];
+        if (static_cast<int>(log.entries.size()) < log_depth_) {
+          LogEntry entry;
+          entry.index = shift.index & 0xFFFF;
+          entry.first_channel = __builtin_ctz(xor_vector);
+          entry.xor_vector = xor_vector | static_cast<uint32_t>(mask) << 8;
+          entry.compacted = true;
+          log.entries.push_back(entry);
+        } else if (log.not_logged < 0xFFFF) {
+          ++log.not_logged;
+        }
+      }
+    }
+    model_cores_[k].shift(shift.scan_in, shift.ce);
   }
 }
 
@@ -447,6 +632,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
   }
 
   if (shift) {
+    bool loaded = false;
     if (host.queue.empty() || host.queue.front().capture || host.queue.front().lbist) {
       snprintf(text, sizeof text, "scan: host %d shifts with no shift expected (cycle %lu)%s", node,
                static_cast<unsigned long>(cycle),
@@ -456,6 +642,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       report(text);
     } else {
       const ExpectedScan& expected = host.queue.front();
+      loaded = expected.last;
       if (scan_in != expected.scan_in || ce != expected.ce) {
         snprintf(text, sizeof text,
                  "scan: host %d pattern %u shift %d: scan_in %08x ce %08x, expected scan_in %08x "
@@ -483,6 +670,10 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       host.window_gap = -1;
     }
     core.shift(scan_in, ce);
+    if (loaded) {
+      host.loaded.resize(core.channels());
+      for (int c = 0; c < core.channels(); ++c) host.loaded[c] = core.chain(c);
+    }
     if (shifts_seen_ == 0) first_shift_cycle_ = cycle;
     last_shift_cycle_ = cycle;
     ++shifts_seen_;
@@ -627,12 +818,14 @@ void ScanBench::on_fail_log(const std::vector<uint32_t>& payload, uint32_t max_w
         const LogEntry& entry = log.entries[e];
         if ((word_a & 0xFFFF) != static_cast<uint32_t>(entry.index) ||
             ((word_a >> 16) & 0x1F) != static_cast<uint32_t>(entry.first_channel) ||
-            (word_a >> 21) != 0 || word_b != entry.xor_vector) {
+            ((word_a >> 21) & 1) != (entry.compacted ? 1u : 0u) || (word_a >> 22) != 0 ||
+            word_b != entry.xor_vector) {
           snprintf(text, sizeof text,
-                   "scan: pattern %u host %d entry %d: %08x %08x, expected shift %d channel %d xor "
+                   "scan: pattern %u host %d entry %d: %08x %08x, expected shift %d %s %d%s xor "
                    "%08x",
-                   pattern, host, e, word_a, word_b, entry.index, entry.first_channel,
-                   entry.xor_vector);
+                   pattern, host, e, word_a, word_b, entry.index,
+                   entry.compacted ? "output" : "channel", entry.first_channel,
+                   entry.compacted ? " compacted" : "", entry.xor_vector);
           report(text);
         }
       }

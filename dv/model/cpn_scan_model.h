@@ -13,6 +13,7 @@
 #include <string>
 #include <vector>
 
+#include "cpn_compress.h"
 #include "cpn_lbist_model.h"
 
 namespace cpn {
@@ -29,7 +30,14 @@ struct NodeConfig {
   int length = 1;   // L
   int capture = 1;  // C
   uint32_t capture_ce_mask = 0;
-  int slot_bits() const { return compare ? 3 * channels : channels; }
+  bool compressed = false;
+  int inputs = 1;  // d: 1, 2, 4 or 8
+  // I: warm-up frames of a compressed host
+  int warmup() const { return compressed ? compress_warmup(inputs) : 0; }
+  int slot_bits() const {
+    if (compressed) return compare ? inputs + 2 * COMPACT_OUTPUTS : inputs;
+    return compare ? 3 * channels : channels;
+  }
 };
 
 struct NetConfig {
@@ -53,6 +61,8 @@ class CoreModel {
   void set_chain_length(int channel, int length);
   int chain_length(int channel) const { return static_cast<int>(ring_[channel].size()); }
   int channels() const { return static_cast<int>(ring_.size()); }
+  // Contents of one chain, cell 0 the last bit shifted in
+  std::vector<uint8_t> chain(int channel) const;
   uint32_t scan_out() const;  // every channel as shown now
   void shift(uint32_t scan_in, uint32_t ce);
   void capture(uint32_t ce);
@@ -92,12 +102,14 @@ struct ExpectedScan {
   int capture_cycles = 0;
   int gap = 0;  // G of the pattern: no word of the next pattern before G + 1 cycles
   bool lbist = false;  // the host's logic BIST run starts here
+  bool last = false;   // shift L_k - 1: the chains are loaded after it
 };
 
 struct LogEntry {
   int index = 0;
-  int first_channel = 0;
-  uint32_t xor_vector = 0;
+  int first_channel = 0;  // first failing output when compacted
+  uint32_t xor_vector = 0;  // compacted: output XOR in 7:0, mask bits in 15:8
+  bool compacted = false;
 };
 
 struct HostLog {
@@ -119,12 +131,31 @@ class PatternGen {
   void set_node_mismatch(int node, double rate) { node_mismatch_[node] = rate; }
   uint64_t scan_bits_per_pattern() const;
 
+  // Compressed hosts. Inputs of the next pattern only, one entry per used frame (I_k + L_k,
+  // bit i = input i); missing entries are drawn at random, and entries of frames that fall
+  // before the pattern (I_k + L_k greater than P) are taken as zero, as the host takes them.
+  void set_compressed_inputs(int node, std::vector<uint32_t> inputs_per_used_frame);
+  // Expect and mask bytes of the next pattern only, one pair per shift j from 0; shifts
+  // past the list are generated as usual
+  void set_compressed_compare(int node, std::vector<std::pair<uint8_t, uint8_t>> expect_mask_per_shift);
+  // What the last pattern gave a compressed host: its inputs per used frame, and scan_in
+  // and the compactor outputs of its own core for each shift j
+  const std::vector<uint32_t>& last_inputs(int node) const { return last_inputs_[node]; }
+  const std::vector<uint32_t>& last_scan_in(int node) const { return last_scan_in_[node]; }
+  const std::vector<uint8_t>& last_outputs(int node) const { return last_outputs_[node]; }
+
  private:
   int channels_;
   NetConfig config_;
   std::vector<CoreModel> cores_;
   std::vector<double> node_mismatch_;
   std::mt19937_64 rng_;
+  void compressed_slots(int node, double mismatch_rate, double unmask_rate, std::vector<uint32_t>& words);
+  std::map<int, std::vector<uint32_t>> given_inputs_;
+  std::map<int, std::vector<std::pair<uint8_t, uint8_t>>> given_compare_;
+  std::vector<std::vector<uint32_t>> last_inputs_;
+  std::vector<std::vector<uint32_t>> last_scan_in_;
+  std::vector<std::vector<uint8_t>> last_outputs_;
 };
 
 // Reference model of root, nodes, hosts and merger. It predicts from the accepted stream
@@ -163,6 +194,9 @@ class ScanBench {
   void set_chain_length(int node, int channel, int length);
   // Unknown values on one channel of both cores (CoreModel::set_unknown_channel)
   void set_unknown_channel(int node, int channel, uint64_t seed);
+  // Pin-side chain contents (cell 0 the last bit shifted in) right after the host's last
+  // shift, index L_k - 1, of its latest pattern, before capture; empty before any
+  std::vector<uint8_t> loaded_chain(int node, int channel) const;
 
   // Logic BIST, link side. accept_lbist takes an LBIST from the network owner (the caller
   // checks the owner) and applies the refusal rules of the payload, of a partly sent
@@ -279,6 +313,9 @@ class ScanBench {
     uint64_t last_activity = 0;
     uint64_t stop_cycle = 0;
     bool stopped = false;
+    // Decompressor of a compressed host in the current pattern
+    uint32_t decompressor = 0;
+    std::vector<std::vector<uint8_t>> loaded;
   };
   struct PendingResult {
     bool resend = false;
@@ -300,6 +337,7 @@ class ScanBench {
   };
 
   void take_frames(bool pattern_complete);
+  void compressed_frames(int node, size_t available);
   void finish_pattern();
   void report(const std::string& message);
   bool run_cycle(int node, uint32_t scan_in, bool shift, bool capture, uint32_t ce,

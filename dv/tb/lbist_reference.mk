@@ -7,13 +7,14 @@ LBIST_REFERENCE_RUNS ?= 2000
 LBIST_REFERENCE_CXX ?= g++
 LBIST_REFERENCE_DRIVER := $(LBIST_REFERENCE_BUILD)/cpn_lbist_model_check
 LBIST_REFERENCE_SOURCES := dv/model/cpn_lbist_model_check.cpp dv/model/cpn_lbist_model.cpp \
-  dv/model/cpn_scan_model.cpp
+  dv/model/cpn_scan_model.cpp dv/model/cpn_compress.cpp
 LBIST_REFERENCE_OBJECTS := $(patsubst dv/model/%.cpp,$(LBIST_REFERENCE_BUILD)/%.o,\
   $(LBIST_REFERENCE_SOURCES))
 
 UNIT_TESTS += test-lbist-reference
 
-$(LBIST_REFERENCE_BUILD)/%.o: dv/model/%.cpp dv/model/cpn_lbist_model.h dv/model/cpn_scan_model.h
+$(LBIST_REFERENCE_BUILD)/%.o: dv/model/%.cpp dv/model/cpn_lbist_model.h dv/model/cpn_scan_model.h \
+    dv/model/cpn_compress.h
 	@mkdir -p $(dir $@)
 	$(OBJCACHE) $(LBIST_REFERENCE_CXX) -O2 -std=c++17 -Idv/model -c -o $@ $<
 
