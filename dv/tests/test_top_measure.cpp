@@ -1,8 +1,9 @@
-// Stream efficiency measurements
+// Stream efficiency and compression measurements
 
 #include <map>
 #include <string>
 
+#include "compress_util.h"
 #include "cpn_harness.h"
 #include "top_util.h"
 
@@ -89,7 +90,94 @@ double stream_efficiency(Harness& h, bool rs, int t, int packets) {
   return 100.0 * chain_bits / port_bits;
 }
 
+// Port words of the STREAM transmissions from the record given on
+uint64_t stream_words(Harness& h, size_t first_record) {
+  uint64_t words = 0;
+  for (size_t r = first_record; r < h.records().size(); ++r)
+    if (h.records()[r].packet.type == PKT_STREAM) words += h.records()[r].words.size();
+  return words;
+}
+
+// Streams whole patterns in 1,024-word packets and returns the port words they took
+uint64_t measured_stream(Harness& h, ScanSession& scan, int patterns) {
+  h.sender().flush(50000);
+  h.wait_until([&] { return h.scan().idle(); }, 20000, "the network to settle");
+  h.set_ingress_valid_probability(1.0);
+  h.set_egress_ready_probability(1.0);
+  h.scan().reset_counters();
+  const size_t first_record = h.records().size();
+  scan.add_patterns(patterns);
+  scan.send_stream(MAX_PAYLOAD_WORDS);
+  scan.finish(4000000);
+  h.check(h.sender().rewinds() == 0, "packets were dropped during the measurement");
+  return stream_words(h, first_record);
+}
+
 }  // namespace
+
+// Scan-in bits loaded into chains per port bit of the STREAM packets, every host compressed
+// with all its channels and compare off, at d = 1 and d = 8
+CPN_TEST(measure_compress_ratio) {
+  using namespace compress_test;
+  ScanSession scan(h);
+  const int nodes = h.cfg().num_nodes;
+  const int channels = h.cfg().channels;
+  const int length = 200;
+  const int patterns = 4;
+  for (int d : {1, 8}) {
+    std::vector<std::pair<int, NodeConfig>> records;
+    for (int k = 0; k < nodes; ++k) {
+      records.push_back({k, compressed_node(channels, 0, length, 1, d, false)});
+      scan.set_all_chains(k, length);
+    }
+    const int frame_bits = std::max(pack_slots(records), h.cfg().bus_width);
+    const int frames = frames_needed(records);
+    scan.configure(frames, frame_bits, records, true, false);
+    const uint64_t port_bits = 32 * measured_stream(h, scan, patterns);
+    const uint64_t chain_bits = h.scan().scan_bits_seen();
+    const uint64_t expected = static_cast<uint64_t>(patterns) * nodes * length * channels;
+    h.check(chain_bits == expected, "%llu scan-in bits loaded, expected %llu",
+            static_cast<unsigned long long>(chain_bits), static_cast<unsigned long long>(expected));
+    printf("Chain bits per port bit (compressed, d = %d): %.2f (%d hosts of %d channels, L = %d, "
+           "P = %d, F = %d; no requirement)\n",
+           d, static_cast<double>(chain_bits) / static_cast<double>(port_bits), nodes, channels, length,
+           frames, frame_bits);
+    fflush(stdout);
+  }
+}
+
+// Share of the STREAM packets' port bits that reach a chain or a decompressor in a pattern
+// of uncompressed hosts with one compressed host at d = 1, each with 500-bit chains
+CPN_TEST(measure_compress_mixed) {
+  using namespace compress_test;
+  ScanSession scan(h);
+  const int nodes = h.cfg().num_nodes;
+  const int channels = h.cfg().channels;
+  const int length = 500;
+  const int patterns = 2;
+  std::vector<std::pair<int, NodeConfig>> records;
+  uint64_t reaching = 0;
+  for (int k = 0; k < nodes; ++k) {
+    const bool compressed = k == nodes - 1;
+    records.push_back({k, compressed ? compressed_node(channels, 0, length, 1, 1, false)
+                                     : ScanSession::node(channels, 0, length, 1, false)});
+    reaching += compressed ? static_cast<uint64_t>(records.back().second.warmup() + length)
+                           : static_cast<uint64_t>(length) * channels;
+    scan.set_all_chains(k, length);
+  }
+  const int frame_bits = std::max(pack_slots(records), h.cfg().bus_width);
+  const int frames = frames_needed(records);
+  scan.configure(frames, frame_bits, records, true, false);
+  h.info("%d uncompressed hosts and one at d = 1, P = %d, F = %d", nodes - 1, frames, frame_bits);
+  const uint64_t port_bits = 32 * measured_stream(h, scan, patterns);
+  h.check(h.scan().scan_bits_seen() == static_cast<uint64_t>(patterns) * nodes * length * channels,
+          "%llu scan-in bits loaded", static_cast<unsigned long long>(h.scan().scan_bits_seen()));
+  printf("Stream efficiency (mixed pattern, one host compressed at d = 1): %.1f%% "
+         "(%d hosts, L = %d, P = %d; no requirement, bound L / P = %.1f%%)\n",
+         100.0 * static_cast<double>(reaching * patterns) / static_cast<double>(port_bits), nodes, length,
+         frames, 100.0 * length / frames);
+  fflush(stdout);
+}
 
 CPN_TEST(measure_stream_crc) {
   double efficiency = stream_efficiency(h, false, 1, 64);
