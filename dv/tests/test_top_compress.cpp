@@ -56,9 +56,12 @@ std::optional<std::vector<uint32_t>> encode_checked(Harness& h, int d, int chann
 void check_generator(Harness& h, ScanSession& scan, int node, const NodeConfig& record) {
   const std::vector<uint32_t> expected = spec_expand(record.inputs, 32, scan.gen.last_inputs(node));
   const uint32_t width = low_mask(std::min(record.channels, h.cfg().channels));
+  // With P below L_k the generator makes only the last P shifts
   const std::vector<uint32_t>& got = scan.gen.last_scan_in(node);
-  bool same = got.size() == expected.size();
-  for (size_t j = 0; same && j < got.size(); ++j) same = got[j] == (expected[j] & width);
+  const size_t made = std::min<size_t>(expected.size(), scan.gen.config().frames);
+  bool same = got.size() == made;
+  for (size_t j = 0; same && j < got.size(); ++j)
+    same = got[j] == (expected[expected.size() - made + j] & width);
   h.check(same, "host %d: the generator's scan_in differs from the specification's expansion", node);
 }
 

@@ -304,7 +304,8 @@ CPN_TEST(compress_64_nodes) {
 }
 
 // 32 channels with every channel cared at shift 0, L_k = 1, three failing channels whose
-// outputs give a fourth channel's row, and chains of 1 and 65,536 bits on one host
+// outputs give a fourth channel's row, and chains of 1 and 65,536 bits on one host with
+// L_k = 65,536 and 65,532
 CPN_TEST(compress_wide_long) {
   ScanSession scan(h);
   const int channels = h.cfg().channels;
@@ -368,15 +369,18 @@ CPN_TEST(compress_wide_long) {
     scan.sync_cores();
   }
 
-  // One pattern of 65,540 frames
-  const int length = 65536;
-  const int chains[4] = {length, 1, length - 1, 2};
+  // P is at most 65,536, so a compressed host with L_k = 65,536 gets no warm-up frame and
+  // starts its shifts from a cleared register; L_k = 65,532 at d = 8 fits a full warm-up
+  const int longest = 65536;
+  const int chains[4] = {longest, 1, longest - 1, 2};
   for (int c = 0; c < channels; ++c) scan.set_chain(0, c, chains[c % 4]);
-  std::vector<std::pair<int, NodeConfig>> records = {{0, compressed_node(32, 0, length, 3, 8, true, 0xF)}};
-  scan.configure(frames_needed(records), pack_slots(records), records, true, true);
-  h.info("one pattern of %d frames, chains of 1 to %d bits", frames_needed(records), length);
-  scan.add_patterns(1, 0.00001, 0.0);
-  scan.send_stream(1024);
-  scan.finish(2000000);
-  check_loaded(h, scan.gen, 0, records[0].second, "long chains");
+  for (int length : {longest, longest - 4}) {
+    std::vector<std::pair<int, NodeConfig>> records = {{0, compressed_node(32, 0, length, 3, 8, true, 0xF)}};
+    scan.configure(longest, pack_slots(records), records, true, true);
+    h.info("one pattern of %d frames, L = %d, chains of 1 to %d bits", longest, length, longest);
+    scan.add_patterns(1, 0.00001, 0.0);
+    scan.send_stream(1024);
+    scan.finish(400000);
+    check_loaded(h, scan.gen, 0, records[0].second, "long chains");
+  }
 }

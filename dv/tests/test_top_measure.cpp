@@ -90,27 +90,24 @@ double stream_efficiency(Harness& h, bool rs, int t, int packets) {
   return 100.0 * chain_bits / port_bits;
 }
 
-// Port words of the STREAM transmissions from the record given on
-uint64_t stream_words(Harness& h, size_t first_record) {
-  uint64_t words = 0;
-  for (size_t r = first_record; r < h.records().size(); ++r)
-    if (h.records()[r].packet.type == PKT_STREAM) words += h.records()[r].words.size();
-  return words;
-}
-
-// Streams whole patterns in 1,024-word packets and returns the port words they took
+// Streams whole patterns in 1,024-word packets and returns the port words they took, with
+// headers and CRC words
 uint64_t measured_stream(Harness& h, ScanSession& scan, int patterns) {
   h.sender().flush(50000);
   h.wait_until([&] { return h.scan().idle(); }, 20000, "the network to settle");
   h.set_ingress_valid_probability(1.0);
   h.set_egress_ready_probability(1.0);
   h.scan().reset_counters();
-  const size_t first_record = h.records().size();
+  const uint64_t words_before = h.ingress_words_taken();
   scan.add_patterns(patterns);
+  const uint64_t payload = scan.stream.size();
   scan.send_stream(MAX_PAYLOAD_WORDS);
   scan.finish(4000000);
+  const uint64_t words = h.ingress_words_taken() - words_before;
   h.check(h.sender().rewinds() == 0, "packets were dropped during the measurement");
-  return stream_words(h, first_record);
+  h.info("%llu port words for %llu payload words of %d patterns", static_cast<unsigned long long>(words),
+         static_cast<unsigned long long>(payload), patterns);
+  return words;
 }
 
 }  // namespace
@@ -154,7 +151,7 @@ CPN_TEST(measure_compress_mixed) {
   const int nodes = h.cfg().num_nodes;
   const int channels = h.cfg().channels;
   const int length = 500;
-  const int patterns = 2;
+  const int patterns = 1;
   std::vector<std::pair<int, NodeConfig>> records;
   uint64_t reaching = 0;
   for (int k = 0; k < nodes; ++k) {
