@@ -197,6 +197,27 @@ inline void fault_next_unload(Harness& h, PatternGen& gen, int node, int length,
   h.scan().add_core_fault(node, channel, cell, 1 - good);
 }
 
+// One pattern from random inputs with the predicted outputs as expect under the masks given
+// per shift (the last mask for the rest), and expect bits flipped where asked. Returns the
+// pattern's words.
+inline std::vector<uint32_t> compressed_pattern(Harness& h, ScanSession& scan, int node,
+                                                const NodeConfig& record,
+                                                const std::vector<uint8_t>& masks,
+                                                const std::vector<std::pair<int, uint8_t>>& flips = {}) {
+  const std::vector<uint32_t> inputs = random_inputs(h, record);
+  const Prediction prediction = predict(scan.gen.core(node), record, h.cfg().channels, inputs);
+  std::vector<std::pair<uint8_t, uint8_t>> compare;
+  for (int j = 0; j < record.length; ++j)
+    compare.push_back({prediction.outputs[j], masks[std::min<size_t>(j, masks.size() - 1)]});
+  for (const auto& [shift, bits] : flips) compare[shift].first ^= bits;
+  scan.gen.set_compressed_inputs(node, inputs);
+  scan.gen.set_compressed_compare(node, compare);
+  std::vector<uint32_t> words = scan.gen.pattern(0.0, 0.0);
+  h.check(scan.gen.last_outputs(node) == prediction.outputs,
+          "host %d: the generator's compactor outputs differ from the specification's", node);
+  return words;
+}
+
 // Dense care bits at shift 0 with free values, and sparse ones later whose values come from
 // a second solution of the shift-0 cube, so that the whole cube is consistent
 inline std::vector<CareBit> random_cube(Harness& h, int d, int channels, int length,

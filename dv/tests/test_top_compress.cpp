@@ -65,26 +65,6 @@ void check_generator(Harness& h, ScanSession& scan, int node, const NodeConfig& 
   h.check(same, "host %d: the generator's scan_in differs from the specification's expansion", node);
 }
 
-// One pattern from explicit inputs with the predicted outputs as expect under the masks
-// given per shift. Returns the pattern's words.
-std::vector<uint32_t> compressed_pattern(Harness& h, ScanSession& scan, int node,
-                                         const NodeConfig& record,
-                                         const std::vector<uint8_t>& masks,
-                                         const std::vector<std::pair<int, uint8_t>>& flips = {}) {
-  const std::vector<uint32_t> inputs = random_inputs(h, record);
-  const Prediction prediction = predict(scan.gen.core(node), record, h.cfg().channels, inputs);
-  std::vector<std::pair<uint8_t, uint8_t>> compare;
-  for (int j = 0; j < record.length; ++j)
-    compare.push_back({prediction.outputs[j], masks[std::min<size_t>(j, masks.size() - 1)]});
-  for (const auto& [shift, bits] : flips) compare[shift].first ^= bits;
-  scan.gen.set_compressed_inputs(node, inputs);
-  scan.gen.set_compressed_compare(node, compare);
-  std::vector<uint32_t> words = scan.gen.pattern(0.0, 0.0);
-  h.check(scan.gen.last_outputs(node) == prediction.outputs,
-          "host %d: the generator's compactor outputs differ from the specification's", node);
-  return words;
-}
-
 }  // namespace
 
 // Care bits at d = 1, 2, 4 and 8: dense at shift 0, sparse later, solved over GF(2) and found
@@ -204,7 +184,22 @@ CPN_TEST(compress_mixed_sets) {
       scan.add_patterns(2, 0.02, 0.1);
       scan.send_stream(0);
     }
+
+    // Chains change only once the set's patterns are through
+    scan.finish(100000);
   }
+
+  // Every shift of a compressed host failing, past the log depth
+  const int overflow_host = static_cast<int>(h.random(nodes));
+  std::vector<std::pair<int, NodeConfig>> records = {
+      {overflow_host, compressed_node(channels, 0, 20, 2, 4, true)}};
+  scan.set_all_chains(overflow_host, 20);
+  scan.configure(frames_needed(records), pack_slots(records), records, true, false);
+  h.info("host %d compressed, every shift failing", overflow_host);
+  scan.gen.set_node_mismatch(overflow_host, 1.0);
+  scan.add_patterns(2, 0.0, 0.0);
+  scan.gen.set_node_mismatch(overflow_host, 0.0);
+  scan.send_stream(0);
   scan.finish(100000);
   h.info("%lu shifts, %lu capture windows and %lu FAIL_LOG packets checked",
          static_cast<unsigned long>(h.scan().shifts_seen()),

@@ -210,6 +210,7 @@ CPN_TEST(compress_one_node) {
     const int d = 1 << (round % 4);
     const int length = 1 + static_cast<int>(h.random(20));
     const bool compare = round % 3 != 2;
+    scan.finish(100000);
     scan.set_chain(0, 0, length);
     const int offset = static_cast<int>(h.random(5));
     NodeConfig record = compressed_node(1, offset, length, 1 + static_cast<int>(h.random(16)), d, compare, 1);
@@ -267,16 +268,10 @@ CPN_TEST(compress_64_nodes) {
 
   h.info("host %d compressed, one mismatch on its last shift, then status and clear at once", last);
   const NodeConfig& record = records[last].second;
-  const std::vector<uint32_t> inputs = random_inputs(h, record);
-  const Prediction prediction = predict(scan.gen.core(last), record, channels, inputs);
-  std::vector<std::pair<uint8_t, uint8_t>> compare;
-  for (uint8_t outputs : prediction.outputs) compare.push_back({outputs, 0xFF});
   const int output = static_cast<int>(h.random(8));
-  compare.back().first ^= static_cast<uint8_t>(1u << output);
-  scan.gen.set_compressed_inputs(last, inputs);
-  scan.gen.set_compressed_compare(last, compare);
   h.responses().clear();
-  scan.add_patterns(1, 0.0, 0.0);
+  scan.stream = compressed_pattern(h, scan, last, record, {0xFF},
+                                   {{record.length - 1, static_cast<uint8_t>(1u << output)}});
   const uint32_t pattern = h.scan().patterns_sent();
   scan.send_stream(0);
   h.sender().queue(control(3));
@@ -304,7 +299,8 @@ CPN_TEST(compress_64_nodes) {
 }
 
 // 32 channels with every channel cared at shift 0, L_k = 1, three failing channels whose
-// outputs give a fourth channel's row, and chains of 1 and 65,536 bits on one host with
+// outputs give a fourth channel's row, an X channel masked beside a failing channel that
+// shares two of its outputs, and chains of 1 and 65,536 bits on one host with
 // L_k = 65,536 and 65,532
 CPN_TEST(compress_wide_long) {
   ScanSession scan(h);
@@ -365,6 +361,39 @@ CPN_TEST(compress_wide_long) {
             "%zu entries, first %08x %08x, expected %08x %08x (the row of channel 22)", entries.size(),
             entries.empty() ? 0 : entries[0].word_a, entries.empty() ? 0 : entries[0].word_b, word_a,
             word_b);
+    h.scan().clear_core_faults(0);
+    scan.sync_cores();
+  }
+
+  // X on channel 0 masked while channel 8, which shares two of its outputs, fails
+  {
+    const int length = 10;
+    const int shift = 6;
+    const uint8_t x_mask = static_cast<uint8_t>(~SPEC_COMPACTOR_ROWS[0]);
+    const uint8_t outputs = SPEC_COMPACTOR_ROWS[8] & x_mask;
+    h.check(__builtin_popcount(outputs) == 1, "rows 0 and 8 share %d outputs, expected two",
+            3 - __builtin_popcount(outputs));
+    scan.set_all_chains(0, length);
+    std::vector<std::pair<int, NodeConfig>> records = {{0, compressed_node(32, 0, length, 1, 2, true)}};
+    scan.configure(frames_needed(records), pack_slots(records), records, true, false);
+    h.scan().set_unknown_channel(0, 0, h.random(1ull << 40));
+    h.info("X on channel 0 masked, channel 8 failing in shift %d on output %d alone", shift,
+           __builtin_ctz(outputs));
+    scan.stream = compressed_pattern(h, scan, 0, records[0].second, {x_mask});
+    fault_next_unload(h, scan.gen, 0, length, 8, shift);
+    scan.send_stream(0);
+    h.responses().clear();
+    scan.stream = compressed_pattern(h, scan, 0, records[0].second, {x_mask});
+    scan.send_stream(0);
+    scan.finish(100000);
+    const auto entries = fail_log_entries(h, 0);
+    const uint32_t word_a = static_cast<uint32_t>(shift) | static_cast<uint32_t>(__builtin_ctz(outputs)) << 16 | 1u << 21;
+    const uint32_t word_b = outputs | static_cast<uint32_t>(x_mask) << 8;
+    h.check(entries.size() == 1 && entries[0].word_a == word_a && entries[0].word_b == word_b,
+            "%zu entries, first %08x %08x, expected %08x %08x", entries.size(),
+            entries.empty() ? 0 : entries[0].word_a, entries.empty() ? 0 : entries[0].word_b, word_a,
+            word_b);
+    h.scan().set_unknown_channel(0, -1, 0);
     h.scan().clear_core_faults(0);
     scan.sync_cores();
   }
