@@ -15,6 +15,9 @@
 module tb_scan_host;
   import cpn_pkg::*;
   import scan_model_pkg::*;
+  import tb_prpg_pkg::prpg_step;
+  import tb_prpg_pkg::misr_step;
+  import tb_prpg_pkg::phase_bit;
 
   localparam int BUS = `TB_BUS;
   localparam int CHANNELS = `TB_CHANNELS;
@@ -88,44 +91,6 @@ module tb_scan_host;
   int                 bubble_permille;
   int unsigned        timing_state;
 
-  // Logic BIST reference, typed from the specification's PRPG, phase shifter
-  // and MISR text
-  localparam bit [31:0] PRPG_TAPS = 32'h0040_0007;
-  localparam bit [31:0] MISR_TAPS = 32'h0000_00AF;
-  localparam bit [31:0] PHASE_TAPS[32] = '{
-      32'h00020009,
-      32'h40000102,
-      32'h00002804,
-      32'h01040008,
-      32'h00800030,
-      32'h10040020,
-      32'h80000042,
-      32'h000010C0,
-      32'h02000900,
-      32'h00010240,
-      32'h00280400,
-      32'h04000801,
-      32'h80003000,
-      32'h04002010,
-      32'h00004280,
-      32'h0010C000,
-      32'h00090002,
-      32'h01024000,
-      32'h28040000,
-      32'h00080104,
-      32'h00300080,
-      32'h00201004,
-      32'h00428000,
-      32'h10C00000,
-      32'h09000200,
-      32'h02400001,
-      32'h04000028,
-      32'h08010400,
-      32'h30008000,
-      32'h20100400,
-      32'h42800000,
-      32'hC0000010
-  };
   localparam int RUN_IDLE = 2;
   localparam int BUSY_LIMIT = 4;
 
@@ -589,17 +554,9 @@ module tb_scan_host;
     end
   end
 
-  function automatic bit [31:0] prpg_next(bit [31:0] state);
-    return (state << 1) ^ (state[31] ? PRPG_TAPS : 32'd0);
-  endfunction
-
-  function automatic bit [31:0] misr_next(bit [31:0] state, bit [31:0] value);
-    return (state << 1) ^ (state[31] ? MISR_TAPS : 32'd0) ^ value;
-  endfunction
-
   function automatic bit [31:0] phase_shifter(bit [31:0] state);
     bit [31:0] bits;
-    for (int c = 0; c < 32; c++) bits[c] = ^(state & PHASE_TAPS[c]);
+    for (int c = 0; c < 32; c++) bits[c] = phase_bit(state, 5'(c));
     return bits;
   endfunction
 
@@ -622,8 +579,8 @@ module tb_scan_host;
         value = phase_shifter(state) & wmask;
         out_bits = core.outputs() & low_mask(CHANNELS);
         core.shift(value, wmask);
-        if (p >= 1) outcome.signature = misr_next(outcome.signature, out_bits & misr_mask & wmask);
-        state = prpg_next(state);
+        if (p >= 1) outcome.signature = misr_step(outcome.signature, out_bits & misr_mask & wmask);
+        state = prpg_step(state);
         held  = value;
         ports.push_back('{shift: 1'b1, capture: 1'b0, scan_in: value, ce: wmask});
         outcome.shifts++;

@@ -1,6 +1,7 @@
 // Scan network reference model
 
 package scan_model_pkg;
+  import tb_prpg_pkg::*;
 
   localparam int MAX_CH = 32;
 
@@ -102,50 +103,6 @@ package scan_model_pkg;
     bit [31:0] words   [$];
     bit        mailbox;
   endclass
-
-  // Phase shifter taps of channels 0 to 31, as tabled in the specification
-  localparam bit [31:0] LBIST_TAPS[32] = '{
-      32'h0002_0009,
-      32'h4000_0102,
-      32'h0000_2804,
-      32'h0104_0008,
-      32'h0080_0030,
-      32'h1004_0020,
-      32'h8000_0042,
-      32'h0000_10C0,
-      32'h0200_0900,
-      32'h0001_0240,
-      32'h0028_0400,
-      32'h0400_0801,
-      32'h8000_3000,
-      32'h0400_2010,
-      32'h0000_4280,
-      32'h0010_C000,
-      32'h0009_0002,
-      32'h0102_4000,
-      32'h2804_0000,
-      32'h0008_0104,
-      32'h0030_0080,
-      32'h0020_1004,
-      32'h0042_8000,
-      32'h10C0_0000,
-      32'h0900_0200,
-      32'h0240_0001,
-      32'h0400_0028,
-      32'h0801_0400,
-      32'h3000_8000,
-      32'h2010_0400,
-      32'h4280_0000,
-      32'hC000_0010
-  };
-
-  function automatic bit [31:0] prpg_step(bit [31:0] state);
-    return (state << 1) ^ (state[31] ? 32'h0040_0007 : 32'h0);
-  endfunction
-
-  function automatic bit [31:0] misr_step(bit [31:0] state, bit [31:0] sample);
-    return (state << 1) ^ (state[31] ? 32'h0000_00AF : 32'h0) ^ sample;
-  endfunction
 
   // Kept result of one host
   typedef struct {
@@ -427,7 +384,7 @@ package scan_model_pkg;
         for (int i = 0; i < host[k].length; i++) begin
           bit [31:0] scan_in = 0;
           bit [31:0] out_bits;
-          for (int c = 0; c < w; c++) scan_in[c] = ^(prpg & LBIST_TAPS[c]);
+          for (int c = 0; c < w; c++) scan_in[c] = phase_bit(prpg, 5'(c));
           scan_in &= wmask;
           out_bits = core.outputs() & low_mask(channels);
           core.shift(scan_in, wmask);
