@@ -23,6 +23,7 @@ rtl/resp/cpn_resp_arb.sv
 rtl/resp/cpn_resp_framer.sv
 rtl/net/cpn_node.sv
 rtl/net/cpn_host_log.sv
+rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
 rtl/net/cpn_scan_host.sv
 rtl/net/cpn_busy_tree.sv

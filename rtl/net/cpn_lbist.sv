@@ -14,7 +14,8 @@ module cpn_lbist
     output logic                                 hold,
     output logic                                 shift_request,
     output logic                                 capture_request,
-    output logic              [MAX_CHANNELS-1:0] shift_data,
+    output logic                                 seed_valid,
+    output logic              [      WORD_W-1:0] seed,
     output logic                                 fail,
     output logic                                 busy,
     output cpn_lbist_status_t                    status,
@@ -69,8 +70,7 @@ module cpn_lbist
   logic                                   run_abort;
   logic                                   armed_abort;
 
-  // Generators, samples and result
-  logic            [          WORD_W-1:0] prpg;
+  // Signature, samples and result
   logic            [          WORD_W-1:0] misr;
   logic            [                 1:0] sample;
   logic            [                 1:0] sample_next;
@@ -107,7 +107,7 @@ module cpn_lbist
     else record_state <= record_next;
   end
 
-  // Hold the record in plain registers; the seed waits in the PRPG
+  // Hold the mask and expected signature in plain registers
   always_ff @(posedge clk) begin
     if (seed_word) misr_mask <= word.word_hi;
     else if (start_word) misr_mask <= misr_mask & channels;
@@ -166,19 +166,9 @@ module cpn_lbist
     end
   end
 
-  // Form the phase shifter bits from the PRPG
-  for (genvar c = 0; c < MAX_CHANNELS; c++) begin : g_phase_shifter
-    localparam logic [WORD_W-1:0] TAPS = cpn_lbist_taps(c);
-    assign shift_data[c] = ^(prpg & TAPS);
-  end
-
-  // Load the PRPG with the seed and step it on every shift
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prpg <= '0;
-    else if (seed_word) prpg <= word.word_lo;
-    else if (shift_request)
-      prpg <= {prpg[WORD_W-2:0], 1'b0} ^ (prpg[WORD_W-1] ? LBIST_PRPG_POLY : '0);
-  end
+  // Load the host's PRPG with the seed, which steps on every shift request
+  assign seed_valid = seed_word;
+  assign seed = word.word_lo;
 
   // Delay the MISR enable to the sampled scan-out of each shift cycle
   assign sample_next = {sample[0], shift_request && !first_phase};
@@ -260,5 +250,7 @@ module cpn_lbist
   else $error("cpn_lbist %0d: configuration changed during a run", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) running |-> cfg.active)
   else $error("cpn_lbist %0d: run on an inactive host", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) seed_word |-> record_state == RECORD_NONE)
+  else $error("cpn_lbist %0d: seed word while a record is held", INDEX);
 
 endmodule

@@ -145,6 +145,12 @@ module cpn_scan_host
   logic                                 run_capture;
   logic              [MAX_CHANNELS-1:0] run_data;
   logic              [MAX_CHANNELS-1:0] run_channels;
+  logic                                 seed_valid;
+  logic              [      WORD_W-1:0] seed;
+  // verilator lint_off UNUSEDSIGNAL
+  // Compressed shifts are not driven yet
+  logic              [MAX_CHANNELS-1:0] stream_bits;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                 run_fail;
   cpn_lbist_status_t                    run_status;
   logic              [      WORD_W-1:0] run_signature;
@@ -264,11 +270,29 @@ module cpn_scan_host
       .hold           (run_hold),
       .shift_request  (run_shift),
       .capture_request(run_capture),
-      .shift_data     (run_data),
+      .seed_valid     (seed_valid),
+      .seed           (seed),
       .fail           (run_fail),
       .busy           (lbist_busy),
       .status         (run_status),
       .signature      (run_signature)
+  );
+
+  // Share the PRPG between the run and the stream
+  cpn_prpg #(
+      .INDEX(INDEX)
+  ) u_prpg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed_valid   (seed_valid),
+      .seed         (seed),
+      .run_step     (run_shift),
+      .stream_clear (1'b0),
+      .stream_step  (1'b0),
+      .stream_inputs('0),
+      .inputs_log2  (2'd0),
+      .run_bits     (run_data),
+      .stream_bits  (stream_bits)
   );
 
   // Drive shift, capture and clock enable from the stream or the run
