@@ -29,7 +29,11 @@ module cpn_scan_host
   localparam int unsigned WIDE_W = SLOT_W + B;
   localparam int unsigned AMOUNT_W = $clog2(WIDE_W);
   localparam int unsigned POS_W = FRAME_W + 2;
+  localparam int unsigned USE_W = SHIFT_W + 2;
   localparam logic [MAX_CHANNELS-1:0] CHANNEL_MASK = MAX_CHANNELS'((64'd1 << CFG.channels) - 1);
+  // A failing shift is logged at most three cycles after the capture marker passes the host, and
+  // the merger takes the counts NET_LOG_LATENCY + 2 cycles after the marker passes the last host
+  localparam int unsigned WRITE_BOUND = 3;
 
   // Thermometer code, bits below n set
   function automatic logic [SLOT_W-1:0] below(input logic [SLOT_IDX_W-1:0] n);
@@ -47,7 +51,7 @@ module cpn_scan_host
   // Bus word and slot geometry
   cpn_net_data_t                        word;
   // verilator lint_off UNUSEDSIGNAL
-  // Hosts read only the abort flag of a marker
+  // Hosts read only the abort flag and the bank of a marker
   cpn_net_marker_t                      marker;
   // verilator lint_on UNUSEDSIGNAL
   logic                                 is_abort;
@@ -57,7 +61,14 @@ module cpn_scan_host
   logic              [       SHIFT_W:0] index_base;
   logic                                 in_range_cur;
   logic                                 in_range_next;
+  logic              [       SHIFT_W:0] use_minus1;
+  logic              [       USE_W-1:0] use_base;
+  logic                                 in_use_cur;
+  logic                                 in_use_next;
+  logic                                 in_use;
   logic              [             5:0] cfg_width;
+  logic              [             5:0] cfg_inputs;
+  logic              [             5:0] cfg_warmup;
   logic              [  SLOT_IDX_W-1:0] cfg_size;
   logic                                 is_data;
   logic                                 is_marker;
@@ -94,6 +105,10 @@ module cpn_scan_host
   logic              [    AMOUNT_W-1:0] a_next_amount;
   logic                                 a_from_next;
   logic                                 a_shift;
+  logic                                 a_step;
+  logic                                 a_warmup;
+  logic                                 a_compressed;
+  logic              [             1:0] a_inputs_log2;
   logic              [     SHIFT_W-1:0] a_index;
   logic                                 a_bank;
   logic                                 a_first;
@@ -116,6 +131,8 @@ module cpn_scan_host
   logic              [      SLOT_W-1:0] merged_cur;
   logic              [      SLOT_W-1:0] slot_next;
   logic              [      SLOT_W-1:0] frame;
+  logic              [MAX_CHANNELS-1:0] stream_bits;
+  logic              [MAX_CHANNELS-1:0] shift_bits;
   logic              [             4:0] capture_left;
   logic              [             4:0] capture_next;
 
@@ -147,14 +164,16 @@ module cpn_scan_host
   logic              [MAX_CHANNELS-1:0] run_channels;
   logic                                 seed_valid;
   logic              [      WORD_W-1:0] seed;
-  // verilator lint_off UNUSEDSIGNAL
-  // Compressed shifts are not driven yet
-  logic              [MAX_CHANNELS-1:0] stream_bits;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                 run_fail;
   cpn_lbist_status_t                    run_status;
   logic              [      WORD_W-1:0] run_signature;
   logic                                 stream_capture;
+
+  // Assertion bookkeeping
+  logic              [ WRITE_BOUND-1:0] marker_age;
+  logic              [ WRITE_BOUND-1:0] marker_bank;
+  logic                                 capture_seen;
+  logic              [             1:0] bank_closed;
 
   // Place the word against the slot
   assign word = cpn_net_data_t'(bus.payload[$bits(cpn_net_data_t)-1:0]);
@@ -166,7 +185,16 @@ module cpn_scan_host
   // Register the slot geometry. The configuration switches at least one cycle
   // before the next data word reaches this host, so the lag is harmless.
   assign cfg_width = {1'b0, cfg.channels_minus1} + 6'd1;
-  assign cfg_size = cfg.compare ? 3 * SLOT_IDX_W'(cfg_width) : SLOT_IDX_W'(cfg_width);
+  assign cfg_inputs = 6'd1 << cfg.inputs_log2;
+  assign cfg_warmup = cfg.compressed ? cpn_warmup_frames(cfg.inputs_log2) : '0;
+
+  always_comb begin
+    if (cfg.compressed && cfg.compare)
+      cfg_size = SLOT_IDX_W'(cfg_inputs) + SLOT_IDX_W'(2 * COMPACT_OUTPUTS);
+    else if (cfg.compressed) cfg_size = SLOT_IDX_W'(cfg_inputs);
+    else if (cfg.compare) cfg_size = 3 * SLOT_IDX_W'(cfg_width);
+    else cfg_size = SLOT_IDX_W'(cfg_width);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,12 +203,14 @@ module cpn_scan_host
       offset <= '0;
       slot_end <= POS_W'(1);
       length_minus1 <= '0;
+      use_minus1 <= '0;
     end else begin
       width <= cfg_width;
       slot_size <= cfg_size;
       offset <= POS_W'(cfg.slot_offset);
       slot_end <= POS_W'(cfg.slot_offset) + POS_W'(cfg_size);
       length_minus1 <= cfg.length_minus1;
+      use_minus1 <= {1'b0, cfg.length_minus1} + (SHIFT_W + 1)'(cfg_warmup);
     end
   end
 
@@ -208,15 +238,23 @@ module cpn_scan_host
   assign in_range_next = in_range_cur || (index_base == '1);
   assign in_range = next_complete ? in_range_next : in_range_cur;
 
+  // A compressed host also uses the warm-up frames before its shifts
+  assign use_base = {1'b0, use_minus1} - {2'b00, word.frames_left};
+  assign in_use_cur = !use_base[USE_W-1];
+  assign in_use_next = in_use_cur || (use_base == '1);
+  assign in_use = next_complete ? in_use_next : in_use_cur;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid  <= 1'b0;
       a_shift  <= 1'b0;
+      a_step   <= 1'b0;
       a_first  <= 1'b0;
       a_marker <= 1'b0;
     end else begin
       a_valid  <= is_data;
       a_shift  <= is_data && (cur_complete || next_complete) && in_range;
+      a_step   <= is_data && (cur_complete || next_complete) && in_use && cfg.compressed;
       a_first  <= (bus.kind == NET_DATA) && word.first;
       a_marker <= is_marker;
       if (run_hold) a_first <= 1'b0;
@@ -236,6 +274,8 @@ module cpn_scan_host
     a_index <= index_base[SHIFT_W-1:0];
     a_bank <= word.bank;
     a_compare <= cfg.compare;
+    a_compressed <= cfg.compressed;
+    a_inputs_log2 <= cfg.inputs_log2;
     a_width <= width;
     a_capture <= {1'b0, cfg.capture_minus1} + 5'd1;
   end
@@ -254,6 +294,25 @@ module cpn_scan_host
   always_ff @(posedge clk) begin
     if (a_valid) slot <= slot_next;
   end
+
+  // Step the decompressor on every used frame, from zero in each pattern
+  assign a_warmup = a_step && !a_shift;
+
+  cpn_prpg #(
+      .INDEX(INDEX)
+  ) u_prpg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed_valid   (seed_valid),
+      .seed         (seed),
+      .run_step     (run_shift),
+      .stream_clear (a_first),
+      .stream_step  (a_step),
+      .stream_inputs(frame[MAX_COMPRESS_INPUTS-1:0]),
+      .inputs_log2  (a_inputs_log2),
+      .run_bits     (run_data),
+      .stream_bits  (stream_bits)
+  );
 
   // Run the logic BIST on the configured channels
   assign run_channels = channel_mask(width);
@@ -278,25 +337,11 @@ module cpn_scan_host
       .signature      (run_signature)
   );
 
-  // Share the PRPG between the run and the stream
-  cpn_prpg #(
-      .INDEX(INDEX)
-  ) u_prpg (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seed_valid   (seed_valid),
-      .seed         (seed),
-      .run_step     (run_shift),
-      .stream_clear (1'b0),
-      .stream_step  (1'b0),
-      .stream_inputs('0),
-      .inputs_log2  (2'd0),
-      .run_bits     (run_data),
-      .stream_bits  (stream_bits)
-  );
+  // Take a compressed shift from the decompressor
+  assign shift_bits = a_compressed ? stream_bits : frame[MAX_CHANNELS-1:0];
 
   // Drive shift, capture and clock enable from the stream or the run
-  assign capture_next   = a_marker ? a_capture : (capture_left != '0) ? capture_left - 5'd1 : '0;
+  assign capture_next = a_marker ? a_capture : (capture_left != '0) ? capture_left - 5'd1 : '0;
   assign stream_capture = (capture_next != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,7 +355,7 @@ module cpn_scan_host
       capture_left <= capture_next;
       scan_capture <= stream_capture || run_capture;
       scan_shift   <= a_shift || run_shift;
-      if (a_shift) scan_in <= frame[MAX_CHANNELS-1:0] & channel_mask(a_width);
+      if (a_shift) scan_in <= shift_bits & channel_mask(a_width);
       else if (run_shift) scan_in <= run_data & run_channels;
       if (a_shift) scan_ce <= channel_mask(a_width);
       else if (run_shift) scan_ce <= run_channels;
@@ -436,5 +481,45 @@ module cpn_scan_host
       scan_capture
   ))
   else $error("cpn_scan_host %0d: shift or capture after an abort marker", INDEX);
+
+  assert property (@(posedge clk) disable iff (!rst_n) a_warmup |=> !scan_shift && scan_ce == '0)
+  else $error("cpn_scan_host %0d: shift or clock enable in a warm-up frame", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) a_warmup |=> !b_compare)
+  else $error("cpn_scan_host %0d: compare of a warm-up frame", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) a_shift && a_compressed |-> a_step)
+  else $error("cpn_scan_host %0d: compressed shift outside the used frames", INDEX);
+
+  assert property (@(posedge clk) disable iff (!rst_n) a_shift |=> scan_shift)
+  else $error("cpn_scan_host %0d: frame to shift latency differs", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) a_shift && a_compare |-> ##2 c_valid)
+  else $error("cpn_scan_host %0d: shift to compare latency differs", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> $past(scan_shift))
+  else $error("cpn_scan_host %0d: compare of a cycle without a shift", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $past(c_valid))
+  else $error("cpn_scan_host %0d: compare to log write latency differs", INDEX);
+
+  // Age each capture marker, and close its log bank once its last write is due
+  assign capture_seen = (bus.kind == NET_MARKER) && !marker.pattern_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) marker_age <= '0;
+    else marker_age <= {marker_age[WRITE_BOUND-2:0], capture_seen};
+  end
+
+  always_ff @(posedge clk) begin
+    marker_bank <= {marker_bank[WRITE_BOUND-2:0], marker.pattern[0]};
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_closed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) bank_closed[bank] <= 1'b0;
+      else if (a_first && a_bank == bank[0]) bank_closed[bank] <= 1'b0;
+      else if (marker_age[WRITE_BOUND-1] && marker_bank[WRITE_BOUND-1] == bank[0])
+        bank_closed[bank] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> !bank_closed[d_bank])
+  else $error("cpn_scan_host %0d: log write after the merger may have read its pattern", INDEX);
 
 endmodule
