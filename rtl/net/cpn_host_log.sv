@@ -15,6 +15,7 @@ module cpn_host_log
     input  logic              [     SHIFT_W-1:0]      write_index,
     input  logic              [             4:0]      write_channel,
     input  logic              [MAX_CHANNELS-1:0]      write_xor,
+    input  logic                                      write_compacted,
     input  cpn_log_req_t                              read_req,
     input  cpn_lbist_status_t                         lbist_status,
     input  logic              [      WORD_W-1:0]      lbist_signature,
@@ -27,6 +28,7 @@ module cpn_host_log
   localparam logic [15:0] OVERFLOW_MAX = 16'hFFFF;
 
   typedef struct packed {
+    logic                    compacted;
     logic [SHIFT_W-1:0]      index;
     logic [4:0]              channel;
     logic [MAX_CHANNELS-1:0] xor_vector;
@@ -61,6 +63,7 @@ module cpn_host_log
     always_ff @(posedge clk) begin
       if (write_valid && write_bank == bank[0] && !full[bank]) begin
         entries[bank][count[bank][ENTRY_W-1:0]] <= '{
+            compacted: write_compacted,
             index: write_index,
             channel: write_channel,
             xor_vector: write_xor
@@ -84,7 +87,7 @@ module cpn_host_log
     end else if (read_req.item == '0) begin
       word_next = {overflow[read_req.bank], 3'b000, count[read_req.bank], 2'b00, NODE_W'(INDEX)};
     end else if (!item_less_one[0]) begin
-      word_next = {11'd0, entry.channel, entry.index};
+      word_next = {10'd0, entry.compacted, entry.channel, entry.index};
     end else begin
       word_next = entry.xor_vector;
     end
@@ -105,5 +108,11 @@ module cpn_host_log
       selected && read_req.item != '0 && read_req.item < LOG_ITEM_LBIST_STATUS |->
       read_entry < (LOG_ITEM_W-1)'(DEPTH))
   else $error("cpn_host_log %0d: read past the log depth", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_xor[write_channel] &&
+      (write_xor & ~({MAX_CHANNELS{1'b1}} << write_channel)) == '0)
+  else $error("cpn_host_log %0d: channel is not the lowest failing bit", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_compacted |->
+      write_xor[MAX_CHANNELS-1:2*COMPACT_OUTPUTS] == '0 && write_xor[COMPACT_OUTPUTS-1:0] != '0)
+  else $error("cpn_host_log %0d: compacted entry outside its output fields", INDEX);
 
 endmodule

@@ -30,6 +30,7 @@ module cpn_scan_host
   localparam int unsigned AMOUNT_W = $clog2(WIDE_W);
   localparam int unsigned POS_W = FRAME_W + 2;
   localparam int unsigned USE_W = SHIFT_W + 2;
+  localparam int unsigned OUTPUT_W = COMPACT_OUTPUTS;
   localparam logic [MAX_CHANNELS-1:0] CHANNEL_MASK = MAX_CHANNELS'((64'd1 << CFG.channels) - 1);
   // A failing shift is logged at most three cycles after the capture marker passes the host, and
   // the merger takes the counts NET_LOG_LATENCY + 2 cycles after the marker passes the last host
@@ -139,6 +140,8 @@ module cpn_scan_host
   // Compare pipeline
   logic              [      SLOT_W-1:0] frame_q;
   logic                                 b_compare;
+  logic                                 b_compressed;
+  logic              [             1:0] b_inputs_log2;
   logic              [             5:0] b_width;
   logic              [     SHIFT_W-1:0] b_index;
   logic                                 b_bank;
@@ -149,12 +152,21 @@ module cpn_scan_host
   logic                                 c_bank;
   logic              [MAX_CHANNELS-1:0] scan_out_q;
   logic              [MAX_CHANNELS-1:0] difference;
+  logic              [MAX_CHANNELS-1:0] shift_difference;
   logic              [             4:0] first_channel;
   logic                                 d_valid;
   logic                                 d_bank;
   logic              [     SHIFT_W-1:0] d_index;
   logic              [             4:0] d_channel;
   logic              [MAX_CHANNELS-1:0] d_xor;
+  logic                                 d_compacted;
+
+  // Compactor
+  logic                                 c_compressed;
+  logic              [    OUTPUT_W-1:0] c_output_expect;
+  logic              [    OUTPUT_W-1:0] c_output_mask;
+  logic              [    OUTPUT_W-1:0] outputs;
+  logic              [    OUTPUT_W-1:0] output_difference;
 
   // Logic BIST
   logic                                 run_hold;
@@ -190,7 +202,7 @@ module cpn_scan_host
 
   always_comb begin
     if (cfg.compressed && cfg.compare)
-      cfg_size = SLOT_IDX_W'(cfg_inputs) + SLOT_IDX_W'(2 * COMPACT_OUTPUTS);
+      cfg_size = SLOT_IDX_W'(cfg_inputs) + SLOT_IDX_W'(2 * OUTPUT_W);
     else if (cfg.compressed) cfg_size = SLOT_IDX_W'(cfg_inputs);
     else if (cfg.compare) cfg_size = 3 * SLOT_IDX_W'(cfg_width);
     else cfg_size = SLOT_IDX_W'(cfg_width);
@@ -374,9 +386,11 @@ module cpn_scan_host
   always_ff @(posedge clk) begin
     if (a_shift) begin
       frame_q <= frame;
+      b_compressed <= a_compressed;
+      b_inputs_log2 <= a_inputs_log2;
       b_width <= a_width;
       b_index <= a_index + SHIFT_W'(a_from_next);
-      b_bank  <= a_bank;
+      b_bank <= a_bank;
     end
   end
 
@@ -385,11 +399,17 @@ module cpn_scan_host
     else c_valid <= b_compare;
   end
 
+  // A compressed slot carries expect and mask of the compactor outputs after
+  // its inputs, and every active channel enters the compactor
   always_ff @(posedge clk) begin
     c_expect <= MAX_CHANNELS'(frame_q >> b_width);
-    c_mask   <= MAX_CHANNELS'(frame_q >> (7'(b_width) << 1)) & channel_mask(b_width);
-    c_index  <= b_index;
-    c_bank   <= b_bank;
+    if (b_compressed) c_mask <= channel_mask(b_width);
+    else c_mask <= MAX_CHANNELS'(frame_q >> (7'(b_width) << 1)) & channel_mask(b_width);
+    c_compressed <= b_compressed;
+    c_output_expect <= OUTPUT_W'(frame_q >> (7'd1 << b_inputs_log2));
+    c_output_mask <= OUTPUT_W'(frame_q >> ((7'd1 << b_inputs_log2) + 7'(OUTPUT_W)));
+    c_index <= b_index;
+    c_bank <= b_bank;
   end
 
   // Sample scan-out at the end of the shift cycle
@@ -398,26 +418,34 @@ module cpn_scan_host
     else scan_out_q <= scan_out & CHANNEL_MASK;
   end
 
+  // Compact the channels of a compressed host into its outputs
+  assign outputs = cpn_compact(scan_out_q & c_mask);
+  assign output_difference = (outputs ^ c_output_expect) & c_output_mask;
+
   // Compare under mask
   assign difference = (scan_out_q ^ c_expect) & c_mask;
+  assign shift_difference = c_compressed ? MAX_CHANNELS'(output_difference) : difference;
 
   always_comb begin
     first_channel = '0;
     for (int i = MAX_CHANNELS - 1; i >= 0; i--) begin
-      if (difference[i]) first_channel = 5'(i);
+      if (shift_difference[i]) first_channel = 5'(i);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) d_valid <= 1'b0;
-    else d_valid <= c_valid && (difference != '0);
+    else d_valid <= c_valid && (shift_difference != '0);
   end
 
+  // Log a compacted shift with its output mask above the output XOR
   always_ff @(posedge clk) begin
     d_bank <= c_bank;
     d_index <= c_index;
     d_channel <= first_channel;
-    d_xor <= difference;
+    d_compacted <= c_compressed;
+    if (c_compressed) d_xor <= MAX_CHANNELS'({c_output_mask, output_difference});
+    else d_xor <= difference;
   end
 
   // Keep the sticky fail of shifts and runs; a fail meeting the clear wins
@@ -439,6 +467,7 @@ module cpn_scan_host
       .write_index    (d_index),
       .write_channel  (d_channel),
       .write_xor      (d_xor),
+      .write_compacted(d_compacted),
       .read_req       (log_req),
       .lbist_status   (run_status),
       .lbist_signature(run_signature),
