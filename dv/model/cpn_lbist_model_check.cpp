@@ -1,13 +1,16 @@
-// Logic BIST model driver for the Python cross-check
+// Logic BIST and compression model driver for the Python cross-check
 
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <iostream>
+#include <random>
 #include <sstream>
 #include <string>
 #include <vector>
 
+#include "cpn_compress.h"
 #include "cpn_lbist_model.h"
 #include "cpn_scan_model.h"
 
@@ -257,6 +260,270 @@ void command_decode(std::istream& in) {
   std::printf("\n");
 }
 
+// Test compression
+
+// cexpand: scan_in of every shift from the inputs of each used frame
+void command_cexpand(std::istream& in) {
+  int inputs = 1, length = 1, channels = 32;
+  std::string words;
+  in >> inputs >> length >> channels >> words;
+  std::string line = "cexpand";
+  char item[16];
+  for (uint32_t word : cpn::expand_inputs(inputs, length, channels, hex_list(words))) {
+    std::snprintf(item, sizeof item, " %08x", word);
+    line += item;
+  }
+  std::printf("%s\n", line.c_str());
+}
+
+// cencode: inputs per used frame that place the care bits shift:channel:value, or none
+void command_cencode(std::istream& in) {
+  int inputs = 1, length = 1;
+  uint64_t seed = 1;
+  std::string cares;
+  in >> inputs >> length >> seed >> cares;
+  std::vector<cpn::CareBit> list;
+  for (const std::string& text : split(cares, ',')) {
+    std::vector<std::string> fields = split(text, ':');
+    list.push_back({std::stoi(fields.at(0)), std::stoi(fields.at(1)), std::stoi(fields.at(2))});
+  }
+  std::mt19937_64 rng(seed);
+  const auto solution = cpn::encode_cube(inputs, length, list, rng);
+  if (!solution) {
+    std::printf("cencode none\n");
+    return;
+  }
+  std::string line = "cencode";
+  char item[16];
+  for (uint32_t word : *solution) {
+    std::snprintf(item, sizeof item, " %x", word);
+    line += item;
+  }
+  std::printf("%s\n", line.c_str());
+}
+
+// Node record node:active:compare:w:offset:L:C:ce:compressed:d
+std::pair<int, NodeConfig> node_record(const std::string& text) {
+  std::vector<std::string> fields = split(text, ':');
+  NodeConfig node;
+  node.active = std::stoi(fields.at(1)) != 0;
+  node.compare = std::stoi(fields.at(2)) != 0;
+  node.channels = std::stoi(fields.at(3));
+  node.slot_offset = std::stoi(fields.at(4));
+  node.length = std::stoi(fields.at(5));
+  node.capture = std::stoi(fields.at(6));
+  node.capture_ce_mask = hex(fields.at(7));
+  node.compressed = std::stoi(fields.at(8)) != 0;
+  node.inputs = std::stoi(fields.at(9));
+  return {std::stoi(fields.at(0)), node};
+}
+
+// cconfig: CONFIG payload of records, and the slot size and warm-up of each
+void command_cconfig(std::istream& in) {
+  int frames = 1, frame_bits = 8, clear = 0;
+  std::string records;
+  in >> frames >> frame_bits >> clear >> records;
+  std::vector<std::pair<int, NodeConfig>> list;
+  for (const std::string& text : split(records, ',')) list.push_back(node_record(text));
+  std::string line = "cconfig";
+  char item[24];
+  for (uint32_t word : cpn::config_payload(frames, frame_bits, clear != 0, list)) {
+    std::snprintf(item, sizeof item, " %08x", word);
+    line += item;
+  }
+  for (const auto& [node, record] : list) {
+    std::snprintf(item, sizeof item, " %d/%d", record.slot_bits(), record.warmup());
+    line += item;
+  }
+  std::printf("%s\n", line.c_str());
+}
+
+// Chain lengths node:channel:length
+void set_lengths(const std::string& text, const std::function<void(int, int, int)>& set) {
+  for (const std::string& item : split(text, ',')) {
+    std::vector<std::string> fields = split(item, ':');
+    set(std::stoi(fields.at(0)), std::stoi(fields.at(1)), std::stoi(fields.at(2)));
+  }
+}
+
+// cgen: patterns of the generator under a CONFIG, with given inputs and compare bytes
+// for the first pattern only
+void command_cgen(std::istream& in) {
+  int nodes = 1, channels = 32, count = 1;
+  uint64_t seed = 1;
+  double mismatch = 0.0, unmask = 0.0;
+  std::string config, lengths, given_inputs, given_compare;
+  in >> nodes >> channels >> seed >> config >> lengths >> given_inputs >> given_compare >> mismatch >>
+      unmask >> count;
+  cpn::ScanBench bench(nodes, 32, channels, 4, [](const std::string&) {});
+  bench.accept_config(hex_list(config));
+  cpn::PatternGen gen(nodes, channels, seed);
+  gen.set_config(bench.config());
+  set_lengths(lengths, [&gen](int node, int channel, int length) { gen.core(node).set_chain_length(channel, length); });
+  for (const std::string& item : split(given_inputs, ';')) {
+    std::vector<std::string> fields = split(item, '=');
+    std::vector<uint32_t> list;
+    for (const std::string& word : split(fields.at(1), '.')) list.push_back(hex(word));
+    gen.set_compressed_inputs(std::stoi(fields.at(0)), list);
+  }
+  for (const std::string& item : split(given_compare, ';')) {
+    std::vector<std::string> fields = split(item, '=');
+    std::vector<std::pair<uint8_t, uint8_t>> list;
+    for (const std::string& pair : split(fields.at(1), '.')) {
+      std::vector<std::string> bytes = split(pair, '/');
+      list.push_back({static_cast<uint8_t>(hex(bytes.at(0))), static_cast<uint8_t>(hex(bytes.at(1)))});
+    }
+    gen.set_compressed_compare(std::stoi(fields.at(0)), list);
+  }
+  std::string line = "cgen";
+  for (int p = 0; p < count; ++p) {
+    line += p ? " /" : "";
+    for (uint32_t word : gen.pattern(mismatch, unmask)) {
+      char item[16];
+      std::snprintf(item, sizeof item, " %x", word);
+      line += item;
+    }
+  }
+  std::printf("%s\n", line.c_str());
+}
+
+// cbench: steps of CONFIG (C=words), pattern (P=words;abort;pins;fail_log), logic BIST
+// run (L=N;node:seed:mask:expected,...) and reset (R) on the network model, whose pins
+// are driven as the caller expects them. Pins of a pattern are
+// node:scan_in.scan_in...:ce:C:capture_ce joined by '|'.
+void command_cbench(std::istream& in) {
+  int nodes = 1, channels = 32, log_depth = 4;
+  std::string lengths;
+  in >> nodes >> channels >> log_depth >> lengths;
+  int reports = 0;
+  cpn::ScanBench bench(nodes, 32, channels, log_depth, [&reports](const std::string& message) {
+    ++reports;
+    std::fprintf(stderr, "cbench: %s\n", message.c_str());
+  });
+  set_lengths(lengths, [&bench](int node, int channel, int length) { bench.set_chain_length(node, channel, length); });
+  uint64_t cycle = 100;
+  std::vector<uint32_t> held(nodes, 0);
+  std::string passes;
+  std::string step;
+  while (in >> step) {
+    if (step == "R") {
+      // rst_n clears scan_in
+      bench.reset();
+      std::fill(held.begin(), held.end(), 0);
+      continue;
+    }
+    const char kind = step.at(0);
+    const std::string body = step.substr(2);
+    if (kind == 'C') {
+      if (!bench.accept_config(hex_list(body))) std::fprintf(stderr, "cbench: CONFIG refused\n"), ++reports;
+      continue;
+    }
+    if (kind == 'P') {
+      std::vector<std::string> parts = split(body, ';');
+      std::vector<uint32_t> words = hex_list(parts.at(0));
+      const int abort = std::stoi(parts.at(1));
+      if (abort >= 0) words.resize(abort);
+      if (!bench.accept_stream(words)) std::fprintf(stderr, "cbench: STREAM refused\n"), ++reports;
+      if (abort >= 0) bench.abort_pattern();
+
+      // Shifts of every node, node k one cycle after node k - 1, then the windows
+      const uint64_t base = cycle;
+      uint64_t window = base;
+      struct Pins {
+        int node;
+        std::vector<uint32_t> scan_in;
+        uint32_t ce;
+        int capture;
+        uint32_t capture_ce;
+      };
+      std::vector<Pins> list;
+      for (const std::string& text : split(parts.at(2), '|')) {
+        std::vector<std::string> fields = split(text, ':');
+        Pins pins;
+        pins.node = std::stoi(fields.at(0));
+        for (const std::string& word : split(fields.at(1), '.')) pins.scan_in.push_back(hex(word));
+        pins.ce = hex(fields.at(2));
+        pins.capture = std::stoi(fields.at(3));
+        pins.capture_ce = hex(fields.at(4));
+        window = std::max<uint64_t>(window, base + pins.scan_in.size() + 2);
+        list.push_back(pins);
+      }
+      for (const Pins& pins : list) {
+        uint64_t at = base + pins.node;
+        for (uint32_t word : pins.scan_in) {
+          bench.pins(pins.node, word, true, false, pins.ce, at++);
+          held[pins.node] = word;
+        }
+        at = window + pins.node;
+        for (int i = 0; i < pins.capture; ++i) bench.pins(pins.node, held[pins.node], false, true, pins.capture_ce, at++);
+        bench.pins(pins.node, held[pins.node], false, false, 0, at);
+      }
+      cycle = window + nodes + 40;
+      if (parts.size() > 3 && parts[3] != "-") bench.on_fail_log(hex_list(parts[3]), 1024);
+      continue;
+    }
+    if (kind == 'L') {
+      std::vector<std::string> parts = split(body, ';');
+      const int patterns = std::stoi(parts.at(0));
+      std::vector<cpn::LbistRecord> records;
+      for (const std::string& text : split(parts.at(1), ',')) {
+        std::vector<std::string> fields = split(text, ':');
+        cpn::LbistRecord record;
+        record.host = std::stoi(fields.at(0));
+        record.seed = hex(fields.at(1));
+        record.misr_mask = hex(fields.at(2));
+        record.expected = hex(fields.at(3));
+        records.push_back(record);
+      }
+      const cpn::ScanBench::LbistVerdict verdict = bench.accept_lbist(cpn::lbist_payload(patterns, records), cycle);
+      if (verdict.refused) std::fprintf(stderr, "cbench: LBIST refused: %s\n", verdict.reason.c_str()), ++reports;
+      const uint64_t base = cycle + 10;
+      uint64_t end = base;
+      for (const cpn::LbistRecord& record : records) {
+        const int k = record.host;
+        LbistSequence sequence(bench.config().node[k], channels, patterns, record.seed, record.misr_mask);
+        uint64_t at = base + k;
+        while (sequence.kind() != LbistSequence::DONE) {
+          const LbistSequence::Kind now = sequence.kind();
+          const uint32_t scan_in = sequence.scan_in();
+          const uint32_t ce = sequence.ce();
+          sequence.step(0);
+          bench.pins(k, scan_in, now == LbistSequence::SHIFT, now == LbistSequence::CAPTURE, ce, at++);
+          held[k] = scan_in;
+        }
+        for (int i = 0; i < 8 && !(bench.lbist_kept(k) && bench.lbist_state() != cpn::ScanBench::LbistState::RUNNING); ++i)
+          bench.pins(k, held[k], false, false, 0, at++);
+        end = std::max(end, at);
+      }
+      cycle = end + 40;
+      cpn::LbistResult result;
+      for (const cpn::LbistRecord& record : records) {
+        const auto kept = bench.lbist_kept(record.host);
+        if (kept) result.entries.push_back(*kept);
+        passes += (passes.empty() ? "" : ",") + std::to_string(record.host) + ":" + (kept && kept->pass ? "1" : "0");
+      }
+      bench.on_lbist_result(cpn::encode_lbist_result(result), true, cycle);
+      cycle += 10;
+      continue;
+    }
+    std::fprintf(stderr, "cbench: unknown step %s\n", step.c_str());
+    ++reports;
+  }
+
+  // Loaded chains of every node and channel as cell strings
+  std::string chains;
+  for (int k = 0; k < nodes; ++k) {
+    for (int c = 0; c < channels; ++c) {
+      const std::vector<uint8_t> cells = bench.loaded_chain(k, c);
+      if (cells.empty()) continue;
+      chains += (chains.empty() ? "" : ",") + std::to_string(k) + "." + std::to_string(c) + "=";
+      for (uint8_t cell : cells) chains += static_cast<char>('0' + cell);
+    }
+  }
+  std::printf("cbench %d %016" PRIx64 " %d %s %s\n", reports, bench.sticky(), bench.idle() ? 1 : 0,
+              passes.empty() ? "-" : passes.c_str(), chains.empty() ? "-" : chains.c_str());
+}
+
 }  // namespace
 
 int main() {
@@ -308,6 +575,25 @@ int main() {
         command_result(in);
       } else if (command == "decode") {
         command_decode(in);
+      } else if (command == "cstep") {
+        std::string state, inputs;
+        int inputs_log2 = 0;
+        in >> state >> inputs >> inputs_log2;
+        std::printf("cstep %08x\n", cpn::decompress_step(hex(state), hex(inputs), inputs_log2));
+      } else if (command == "compact") {
+        std::string sample;
+        in >> sample;
+        std::printf("compact %02x\n", cpn::compact(hex(sample)));
+      } else if (command == "cexpand") {
+        command_cexpand(in);
+      } else if (command == "cencode") {
+        command_cencode(in);
+      } else if (command == "cconfig") {
+        command_cconfig(in);
+      } else if (command == "cgen") {
+        command_cgen(in);
+      } else if (command == "cbench") {
+        command_cbench(in);
       } else {
         std::printf("error unknown command %s\n", command.c_str());
       }

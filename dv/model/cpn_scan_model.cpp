@@ -316,7 +316,12 @@ void ScanBench::reset() {
   logged_through_ = 0;
   window_base_.clear();
   log_open_ = false;
-  for (auto& host : hosts_) host = HostState();
+  // The cores keep their contents, and so do the snapshots of their loaded chains
+  for (auto& host : hosts_) {
+    std::vector<std::vector<uint8_t>> loaded = std::move(host.loaded);
+    host = HostState();
+    host.loaded = std::move(loaded);
+  }
   for (int k = 0; k < num_nodes_; ++k) {
     hosts_[k].next_frame = -1;
     model_cores_[k] = pin_cores_[k];

@@ -435,3 +435,170 @@ def result_format_ok(words):
             ok = False
         previous = word_a & 0x3F
     return ok
+
+
+# Test compression
+
+# Injection stages of the decompressor inputs, input 0 first, by d
+INJECTION_STAGES = {
+    1: (0,),
+    2: (0, 16),
+    4: (0, 8, 16, 24),
+    8: (0, 4, 8, 12, 16, 20, 24, 28),
+}
+
+# Compactor rows as typed in the specification, channel 0 first
+COMPACTOR_TABLE = (
+    0x0B, 0x16, 0x2C, 0x58, 0xB0, 0x61, 0xC2, 0x85,
+    0x23, 0x46, 0x8C, 0x19, 0x32, 0x64, 0xC8, 0x91,
+    0x15, 0x2A, 0x54, 0xA8, 0x51, 0xA2, 0x45, 0x8A,
+    0x49, 0x92, 0x25, 0x4A, 0x94, 0x29, 0x52, 0xA4,
+)
+OUTPUTS = 8
+
+
+def warmup_frames(inputs):
+    return 32 // inputs
+
+
+def check_compactor_table():
+    """Faults of the typed compactor table: rows without three ones, repeated
+    rows, and outputs that do not take twelve channels"""
+    problems = []
+    for channel, row in enumerate(COMPACTOR_TABLE):
+        if bin(row).count("1") != 3:
+            problems.append(f"channel {channel} row {row:02x} has {bin(row).count('1')} ones")
+    if len(set(COMPACTOR_TABLE)) != CHANNELS:
+        problems.append("rows repeat")
+    for output in range(OUTPUTS):
+        fed = sum(row >> output & 1 for row in COMPACTOR_TABLE)
+        if fed != 12:
+            problems.append(f"output {output} takes {fed} channels")
+    return problems
+
+
+def decompressor_frame(state, frame_inputs, inputs):
+    """Register after one used frame: one PRPG step, then input i of the frame
+    into its injection stage"""
+    state = prpg_step(state)
+    for index, stage in enumerate(INJECTION_STAGES[inputs]):
+        state ^= (frame_inputs >> index & 1) << stage
+    return state
+
+
+def compactor_outputs(sample, channels):
+    """Output o is the parity of the channels below channels whose row has bit o"""
+    outputs = 0
+    for output in range(OUTPUTS):
+        members = [channel for channel in range(min(channels, CHANNELS))
+                   if COMPACTOR_TABLE[channel] >> output & 1]
+        outputs |= (sum(sample >> channel & 1 for channel in members) & 1) << output
+    return outputs
+
+
+def used_frames(frames, inputs, length):
+    """(frame, used frame u, kind, shift j) of a compressed host in a pattern of
+    frames frames; frames before the pattern (a configuration error) have a
+    negative frame number and zero inputs"""
+    warmup = warmup_frames(inputs)
+    first = frames - warmup - length
+    for used in range(warmup + length):
+        frame = first + used
+        if used < warmup:
+            yield frame, used, "warmup", None
+        else:
+            yield frame, used, "shift", used - warmup
+
+
+def expand(inputs, length, channels, frame_inputs):
+    """scan_in word of every shift of a host whose pattern holds all I + L used
+    frames, from the inputs of each used frame"""
+    state = 0
+    words = []
+    for used in range(warmup_frames(inputs) + length):
+        value = frame_inputs[used] if used < len(frame_inputs) else 0
+        state = decompressor_frame(state, value, inputs)
+        if used >= warmup_frames(inputs):
+            words.append(phase_shift(state, min(channels, CHANNELS)))
+    return words
+
+
+def care_forms(inputs, length, cares):
+    """Linear form of every care bit (shift, channel) over the input bits, found
+    by expanding one input bit at a time (the map is linear and starts from zero);
+    variable v is input v mod d of used frame v // d"""
+    frames = warmup_frames(inputs) + length
+    forms = [0] * len(cares)
+    for variable in range(frames * inputs):
+        frame_inputs = [0] * frames
+        frame_inputs[variable // inputs] = 1 << (variable % inputs)
+        words = expand(inputs, length, CHANNELS, frame_inputs)
+        for index, (shift, channel, _) in enumerate(cares):
+            if words[shift] >> channel & 1:
+                forms[index] |= 1 << variable
+    return forms
+
+
+def consistent(forms, values):
+    """Whether forms . x = values has a solution over GF(2): rank of the forms
+    equals rank of the forms with values appended as a top bit"""
+    def rank(rows):
+        basis = {}
+        for row in rows:
+            while row:
+                top = row.bit_length() - 1
+                if top not in basis:
+                    basis[top] = row
+                    break
+                row ^= basis[top]
+        return len(basis)
+    top = max((form.bit_length() for form in forms), default=0)
+    return rank(forms) == rank([form | value << top for form, value in zip(forms, values)])
+
+
+# Compressed and uncompressed slots of a CONFIG node record
+
+def config_words(frames, frame_bits, clear_others, records):
+    """CONFIG payload; records are dictionaries with node, active, compare,
+    channels, offset, length, capture, ce, compressed and inputs"""
+    words = [((frames - 1) & 0xFFFF) | (int(clear_others) << 31), frame_bits & 0x1FFF]
+    for record in records:
+        log2 = {1: 0, 2: 1, 4: 2, 8: 3}[record["inputs"]]
+        words.append((record["node"] & 0x3F) | (int(record["active"]) << 8)
+                     | (int(record["compare"]) << 9) | (((record["channels"] - 1) & 0x1F) << 10)
+                     | ((record["offset"] & 0x1FFF) << 16))
+        words.append(((record["length"] - 1) & 0xFFFF) | (((record["capture"] - 1) & 0xF) << 16)
+                     | (int(record["compressed"]) << 20) | (log2 << 21))
+        words.append(record["ce"] & WORD)
+    return words
+
+
+def slot_size(record):
+    if record["compressed"]:
+        return record["inputs"] + (2 * OUTPUTS if record["compare"] else 0)
+    return 3 * record["channels"] if record["compare"] else record["channels"]
+
+
+# FAIL_LOG entries
+
+def compacted_entry(shift, xor_outputs, mask):
+    first = (xor_outputs & -xor_outputs).bit_length() - 1
+    return (shift & 0xFFFF) | (first << 16) | (1 << 21), xor_outputs | (mask << 8)
+
+
+def plain_entry(shift, xor_vector):
+    first = (xor_vector & -xor_vector).bit_length() - 1
+    return (shift & 0xFFFF) | (first << 16), xor_vector
+
+
+def fail_log_payload(pattern, hosts, log_depth):
+    """One FAIL_LOG packet of a pattern: hosts maps host to its failing shifts
+    as (word a, word b), in shift order"""
+    words = [(pattern & 0xFFFF) | (1 << 16)]
+    for host in sorted(hosts):
+        entries = hosts[host]
+        logged = entries[:log_depth]
+        words.append((host & 0x3F) | (len(logged) << 8) | (min(len(entries) - len(logged), 0xFFFF) << 16))
+        for word_a, word_b in logged:
+            words.extend((word_a, word_b))
+    return words

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Logic BIST model cross-check"""
+"""Logic BIST and test compression model cross-check"""
 
 import argparse
 import math
@@ -434,11 +434,532 @@ def check_packets(binary, rng, count):
     return check
 
 
+# Test compression
+
+def check_compress_words(binary, rng):
+    check = Check("compress_words")
+    problems = ref.check_compactor_table()
+    check.expect(not problems, f"compactor table: {problems}")
+    commands, expected = [], []
+    for _ in range(600):
+        inputs = rng.choice((1, 2, 4, 8))
+        state = rng.choice((0, WORD, 1 << rng.randrange(32), rng.getrandbits(32)))
+        value = rng.getrandbits(8)
+        log2 = inputs.bit_length() - 1
+        commands.append(f"cstep {state:x} {value:x} {log2}")
+        # Inputs at and above d are not injected
+        expected.append(f"cstep {ref.decompressor_frame(state, value & ((1 << inputs) - 1), inputs):08x}")
+    for _ in range(600):
+        sample = rng.choice((1 << rng.randrange(32), WORD, rng.getrandbits(32)))
+        commands.append(f"compact {sample:x}")
+        expected.append(f"compact {ref.compactor_outputs(sample, 32):02x}")
+    for _ in range(300):
+        inputs = rng.choice((1, 2, 4, 8))
+        length = log_uniform(rng, 1, 300)
+        channels = rng.randint(1, 32)
+        frames = [rng.getrandbits(inputs) for _ in range(ref.warmup_frames(inputs) + length)]
+        commands.append(f"cexpand {inputs} {length} {channels} {hex_list(frames)}")
+        expected.append("cexpand " + " ".join(f"{w:08x}" for w in ref.expand(inputs, length, channels,
+                                                                            frames)))
+    for _ in range(200):
+        records = []
+        for node in rng.sample(range(64), rng.randint(1, 6)):
+            records.append({"node": node, "active": rng.getrandbits(1), "compare": rng.getrandbits(1),
+                            "channels": rng.randint(1, 32), "offset": rng.randrange(8192),
+                            "length": rng.randint(1, 65536), "capture": rng.randint(1, 16),
+                            "ce": rng.getrandbits(32), "compressed": rng.getrandbits(1),
+                            "inputs": rng.choice((1, 2, 4, 8))})
+        frames, frame_bits, clear = rng.randint(1, 65536), rng.randint(1, 6144), rng.getrandbits(1)
+        text = ",".join(f"{r['node']}:{r['active']}:{r['compare']}:{r['channels']}:{r['offset']}:"
+                        f"{r['length']}:{r['capture']}:{r['ce']:x}:{r['compressed']}:{r['inputs']}"
+                        for r in records)
+        commands.append(f"cconfig {frames} {frame_bits} {clear} {text}")
+        words = ref.config_words(frames, frame_bits, clear, records)
+        sizes = [f"{ref.slot_size(r)}/{ref.warmup_frames(r['inputs']) if r['compressed'] else 0}"
+                 for r in records]
+        expected.append("cconfig " + " ".join(f"{w:08x}" for w in words) + " " + " ".join(sizes))
+    for command, want, got in zip(commands, expected, driver(binary, commands)):
+        check.expect(got == want, f"{command[:80]}: model '{got[:120]}', expected '{want[:120]}'")
+    return check
+
+
+def draw_cube(rng, inputs, length, channels, solvable):
+    """Care bits (shift, channel, value) on channels below channels: shift 0
+    mostly full, a few at later shifts; values from one expansion when solvable"""
+    frames = [rng.getrandbits(inputs) for _ in range(ref.warmup_frames(inputs) + length)]
+    words = ref.expand(inputs, length, 32, frames)
+    cares = []
+    first = rng.sample(range(channels), rng.randint(0, channels)) if rng.random() < 0.5 else \
+        list(range(channels))
+    cares += [(0, channel) for channel in first]
+    for shift in range(1, length):
+        if rng.random() < 0.5:
+            cares += [(shift, rng.randrange(channels)) for _ in range(rng.randint(1, inputs))]
+    rng.shuffle(cares)
+    if solvable:
+        return [(shift, channel, words[shift] >> channel & 1) for shift, channel in cares]
+    return [(shift, channel, rng.getrandbits(1)) for shift, channel in cares]
+
+
+def check_compress_cubes(binary, rng, count):
+    check = Check("compress_cubes")
+    cases = []
+    for index in range(count):
+        inputs = rng.choice((1, 2, 4, 8))
+        # Solving by unit expansion costs one expansion per input bit, so the
+        # cubes whose consistency is judged here are short
+        solvable = index % 3 != 0
+        length = log_uniform(rng, 1, 300) if solvable else rng.randint(1, 24)
+        channels = rng.randint(1, 32)
+        cares = draw_cube(rng, inputs, length, channels, solvable)
+        if index % 17 == 0 and cares:
+            shift, channel, value = rng.choice(cares)
+            cares.append((shift, channel, value ^ 1))
+            solvable = False
+        cases.append((inputs, length, cares, solvable))
+    commands = [f"cencode {inputs} {length} {rng.getrandbits(32)} "
+                + (",".join(f"{s}:{c}:{v}" for s, c, v in cares) or "-")
+                for inputs, length, cares, _ in cases]
+    solved = refused = 0
+    for (inputs, length, cares, solvable), reply in zip(cases, driver(binary, commands)):
+        what = f"d {inputs} L {length} {len(cares)} care bits"
+        fields = reply.split()
+        if fields[:2] == ["cencode", "none"]:
+            refused += 1
+            truth = True if solvable else ref.consistent(*zip(*[(form, v) for form, (_, _, v) in zip(
+                ref.care_forms(inputs, length, cares), cares)])) if cares else True
+            check.expect(not truth, f"{what}: reported inconsistent, but it has a solution")
+            continue
+        frames = [int(word, 16) for word in fields[1:]]
+        check.expect(len(frames) == ref.warmup_frames(inputs) + length and
+                     all(word < 1 << inputs for word in frames),
+                     f"{what}: {len(frames)} frames or inputs past d")
+        words = ref.expand(inputs, length, 32, frames)
+        wrong = [(s, c, v) for s, c, v in cares if (words[s] >> c & 1) != v]
+        check.expect(not wrong, f"{what}: care bits not placed {wrong[:4]}")
+        solved += 1
+    print(f"  compress_cubes: {solved} solved and {refused} reported inconsistent", flush=True)
+    return check
+
+
+class Host:
+    """One node's configuration record for the compression bench"""
+
+    def __init__(self, rng, node, channels, offset):
+        self.node = node
+        self.active = rng.random() < 0.9
+        self.compare = rng.random() < 0.8
+        self.compressed = rng.random() < 0.6
+        self.inputs = rng.choice((1, 2, 4, 8))
+        self.channels = rng.randint(1, 32) if rng.random() < 0.15 else rng.randint(1, channels)
+        self.length = rng.randint(1, 20)
+        self.capture = rng.randint(1, 16)
+        self.ce = rng.getrandbits(32)
+        self.offset = offset
+
+    def record(self):
+        return {"node": self.node, "active": self.active, "compare": self.compare,
+                "channels": self.channels, "offset": self.offset, "length": self.length,
+                "capture": self.capture, "ce": self.ce, "compressed": self.compressed,
+                "inputs": self.inputs}
+
+    @property
+    def warmup(self):
+        return ref.warmup_frames(self.inputs) if self.compressed else 0
+
+
+class Network:
+    """The network as the specification describes it, one pattern at a time"""
+
+    def __init__(self, rng, nodes, channels, log_depth, lengths):
+        self.rng = rng
+        self.nodes = nodes
+        self.channels = channels
+        self.log_depth = log_depth
+        self.cores = [ref.Core(lengths[k], [[0] * count for count in lengths[k]],
+                               ref.model_capture(k)) for k in range(nodes)]
+        self.hosts = {}
+        self.frames, self.frame_bits = 1, 32
+        self.pattern = 0
+        self.sticky = 0
+        self.loaded = {}
+        self.held = [0] * nodes
+        self.stats = {"compacted entries": 0, "plain entries": 0, "short patterns": 0,
+                      "slots past the frame": 0, "aborts": 0, "logic BIST runs": 0, "resets": 0,
+                      "compressed hosts": 0}
+
+    def configure(self, hosts, frames, frame_bits):
+        self.hosts = {host.node: host for host in hosts}
+        self.frames, self.frame_bits = frames, max(frame_bits, 32)
+        return ref.config_words(frames, frame_bits, True, [host.record() for host in hosts])
+
+    def reset(self):
+        self.hosts, self.frames, self.frame_bits, self.pattern, self.sticky = {}, 1, 32, 0, 0
+
+    def run_pattern(self, mismatch, unmask, abort_words=None):
+        """Payload words of one pattern, the pins each host must show and its
+        FAIL_LOG payload, shifting and capturing the cores on the way"""
+        rng = self.rng
+        total = self.frames * self.frame_bits
+        words_count = (total + 31) // 32
+        bits = [rng.getrandbits(1) for _ in range(words_count * 32)]
+        for bit in range(total, words_count * 32):
+            bits[bit] = 0
+        taken = words_count * 32 if abort_words is None else abort_words * 32
+        channel_mask = ref.channel_mask(self.channels)
+        pins, failing = [], {}
+        for node in sorted(self.hosts):
+            host = self.hosts[node]
+            if not host.active:
+                continue
+            width = min(host.channels, self.channels)
+            core = self.cores[node]
+            shifts = []
+            fits = host.offset + ref.slot_size(host.record()) <= self.frame_bits
+
+            def take(frame, slot_bits):
+                base = frame * self.frame_bits + host.offset
+                return base, base + slot_bits <= taken
+
+            def put(position, value):
+                bits[position] = value & 1
+
+            def compare(shift, out, expect, mask, outputs=None):
+                if outputs is None:
+                    vector = (out ^ expect) & mask & ref.channel_mask(width)
+                    entry = ref.plain_entry(shift, vector) if vector else None
+                else:
+                    vector = (outputs ^ expect) & mask
+                    entry = ref.compacted_entry(shift, vector, mask) if vector else None
+                if entry:
+                    self.stats["compacted entries" if outputs is not None else "plain entries"] += 1
+                    self.sticky |= 1 << node
+                    failing.setdefault(node, []).append(entry)
+
+            def load(shift):
+                if shift == host.length - 1:
+                    self.loaded[node] = [list(cells) for cells in core.chains]
+
+            self.stats["slots past the frame"] += not fits
+            self.stats["compressed hosts"] += host.compressed
+            self.stats["short patterns"] += host.compressed and host.warmup + host.length > self.frames
+            if fits and host.compressed:
+                state = 0
+                for frame, used, kind, shift in ref.used_frames(self.frames, host.inputs, host.length):
+                    value = 0
+                    if frame >= 0:
+                        base, ready = take(frame, ref.slot_size(host.record()))
+                        if not ready:
+                            break
+                        value = rng.getrandbits(host.inputs)
+                        for i in range(host.inputs):
+                            put(base + i, value >> i)
+                    state = ref.decompressor_frame(state, value, host.inputs)
+                    if kind == "warmup" or frame < 0:
+                        continue
+                    scan_in = ref.phase_shift(state, width)
+                    out = core.scan_out()
+                    outputs = ref.compactor_outputs(out, width)
+                    if host.compare:
+                        expect = outputs ^ sum(1 << o for o in range(8) if rng.random() < mismatch)
+                        mask = sum(1 << o for o in range(8) if rng.random() >= unmask)
+                        for o in range(8):
+                            put(base + host.inputs + o, expect >> o)
+                            put(base + host.inputs + 8 + o, mask >> o)
+                        compare(shift, out, expect, mask, outputs)
+                    core.shift(scan_in, ref.channel_mask(width))
+                    shifts.append(scan_in)
+                    load(shift)
+            elif fits:
+                first = max(0, self.frames - host.length)
+                for frame in range(first, self.frames):
+                    base, ready = take(frame, ref.slot_size(host.record()))
+                    if not ready:
+                        break
+                    shift = frame - (self.frames - host.length)
+                    scan_in = rng.getrandbits(host.channels)
+                    for c in range(host.channels):
+                        put(base + c, scan_in >> c)
+                    scan_in &= channel_mask
+                    out = core.scan_out()
+                    if host.compare:
+                        expect = out ^ sum(1 << c for c in range(host.channels) if rng.random() < mismatch)
+                        mask = sum(1 << c for c in range(host.channels) if rng.random() >= unmask)
+                        for c in range(host.channels):
+                            put(base + host.channels + c, expect >> c)
+                            put(base + 2 * host.channels + c, mask >> c)
+                        compare(shift, out, expect, mask)
+                    core.shift(scan_in, ref.channel_mask(width))
+                    shifts.append(scan_in)
+                    load(shift)
+            capture = 0
+            capture_ce = host.ce & channel_mask
+            if abort_words is None:
+                capture = host.capture
+                for _ in range(capture):
+                    core.capture(capture_ce)
+            if shifts:
+                self.held[node] = shifts[-1]
+            pins.append(f"{node}:{'.'.join(f'{w:x}' for w in shifts) or '-'}:"
+                        f"{ref.channel_mask(width):x}:{capture}:{capture_ce:x}")
+        payload = [sum(bits[32 * w + b] << b for b in range(32)) for w in range(words_count)]
+        fail_log = None
+        self.stats["aborts"] += abort_words is not None
+        if abort_words is None:
+            if failing:
+                fail_log = ref.fail_log_payload(self.pattern, failing, self.log_depth)
+            self.pattern += 1
+        return payload, "|".join(pins) or "0:-:0:0:0", fail_log
+
+    def run_lbist(self, patterns, records):
+        """Signatures of a logic BIST run over the named hosts, which ignore
+        their compression fields"""
+        signatures = {}
+        self.stats["logic BIST runs"] += 1
+        for node, seed, misr_mask in records:
+            host = self.hosts[node]
+            width = min(host.channels, self.channels)
+            result = ref.run_scalar(seed, width, misr_mask, patterns, host.length, host.capture,
+                                    host.ce & ref.channel_mask(self.channels), self.cores[node])
+            signatures[node] = result["signature"]
+        return signatures
+
+
+def bench_case(rng, mutate):
+    """Steps of one compression bench run and the outcome the specification gives"""
+    nodes = rng.randint(1, 6)
+    channels = rng.randint(1, 32)
+    log_depth = rng.randint(1, 4)
+    lengths = [[rng.randint(1, 24) for _ in range(channels)] for _ in range(nodes)]
+    network = Network(rng, nodes, channels, log_depth, lengths)
+    steps, passes = [], []
+
+    def configure():
+        hosts, offset = [], 0
+        for node in range(nodes):
+            host = Host(rng, node, channels, offset)
+            offset += ref.slot_size(host.record()) + rng.choice((0, 0, 0, 3))
+            hosts.append(host)
+        frame_bits = offset if rng.random() < 0.85 else max(1, offset - rng.randint(1, 12))
+        longest = max(host.warmup + host.length for host in hosts)
+        frames = longest + rng.choice((0, 0, 1, 5)) if rng.random() < 0.85 else \
+            rng.randint(1, longest)
+        steps.append("C=" + hex_list(network.configure(hosts, frames, frame_bits)))
+
+    configure()
+    for _ in range(rng.randint(1, 4)):
+        choice = rng.random()
+        if choice < 0.15:
+            configure()
+        elif choice < 0.22:
+            steps.append("R")
+            network.stats["resets"] += 1
+            network.reset()
+            configure()
+        elif choice < 0.32:
+            armed = [node for node, host in network.hosts.items() if host.active]
+            if not armed:
+                continue
+            named = sorted(rng.sample(armed, rng.randint(1, len(armed))))
+            records = [(node, rng.getrandbits(32) or 1, rng.getrandbits(32)) for node in named]
+            patterns = rng.randint(1, 3)
+            signatures = network.run_lbist(patterns, records)
+            text = []
+            for node, seed, misr_mask in records:
+                good = rng.random() < 0.7
+                expected = signatures[node] if good else signatures[node] ^ 1
+                if not good:
+                    network.sticky |= 1 << node
+                passes.append(f"{node}:{int(good)}")
+                text.append(f"{node}:{seed:x}:{misr_mask:x}:{expected:x}")
+            steps.append(f"L={patterns};{','.join(text)}")
+            continue
+        # A STREAM with no active host is refused
+        if not any(host.active for host in network.hosts.values()):
+            continue
+        mismatch = rng.choice((0.0, 0.0, 0.02, 0.2))
+        unmask = rng.choice((0.0, 0.1, 0.5))
+        words_total = (network.frames * network.frame_bits + 31) // 32
+        abort = rng.randint(0, words_total - 1) if rng.random() < 0.1 and words_total > 1 else None
+        payload, pins, fail_log = network.run_pattern(mismatch, unmask, abort)
+        steps.append(f"P={hex_list(payload)};{-1 if abort is None else abort};{pins};"
+                     f"{hex_list(fail_log) if fail_log else '-'}")
+    mutation = None
+    if mutate:
+        candidates = [i for i, step in enumerate(steps) if step.startswith("P=")]
+        if candidates:
+            index = rng.choice(candidates)
+            kind, rest = steps[index].split("=", 1)
+            payload, abort, pins, fail_log = rest.split(";")
+            if fail_log != "-" and rng.random() < 0.5:
+                words = [int(w, 16) for w in fail_log.split(",")]
+                position = rng.randrange(len(words))
+                words[position] ^= 1 << rng.randrange(22 if position else 17)
+                fail_log = hex_list(words)
+                mutation = "FAIL_LOG word"
+            else:
+                parts = pins.split("|")
+                shifting = [i for i, part in enumerate(parts) if part.split(":")[1] != "-"]
+                if shifting:
+                    which = rng.choice(shifting)
+                    fields = parts[which].split(":")
+                    shifts = fields[1].split(".")
+                    position = rng.randrange(len(shifts))
+                    ce = int(fields[2], 16)
+                    bit = rng.choice([b for b in range(32) if ce >> b & 1])
+                    shifts[position] = f"{int(shifts[position], 16) ^ (1 << bit):x}"
+                    fields[1] = ".".join(shifts)
+                    parts[which] = ":".join(fields)
+                    pins = "|".join(parts)
+                    mutation = "scan_in"
+            steps[index] = f"{kind}={payload};{abort};{pins};{fail_log}"
+    length_text = ",".join(f"{k}:{c}:{lengths[k][c]}" for k in range(nodes) for c in range(channels))
+    command = f"cbench {nodes} {channels} {log_depth} {length_text} " + " ".join(steps)
+    chains = ",".join(f"{k}.{c}=" + "".join(str(cell) for cell in network.loaded[k][c])
+                      for k in sorted(network.loaded) for c in range(channels))
+    return command, network, ",".join(passes) or "-", chains or "-", mutation
+
+
+def check_compress_bench(binary, rng, count):
+    check = Check("compress_bench")
+    cases = [bench_case(rng, mutate=index % 8 == 7) for index in range(count)]
+    mutated = caught = 0
+    totals = {}
+    for case in cases:
+        for key, value in case[1].stats.items():
+            totals[key] = totals.get(key, 0) + value
+    for (command, network, passes, chains, mutation), reply in zip(
+            cases, driver(binary, [case[0] for case in cases])):
+        fields = reply.split()
+        steps = len(command.split()) - 5
+        what = f"{network.nodes} nodes, {network.channels} channels, {steps} steps"
+        if fields[0] != "cbench":
+            check.expect(False, f"{what}: {reply[:200]}")
+            continue
+        reports, sticky, idle, got_passes, got_chains = fields[1:]
+        if mutation:
+            mutated += 1
+            caught += int(reports) > 0
+            check.expect(int(reports) > 0, f"{what}: a wrong {mutation} went unreported")
+            continue
+        if reports != "0" or idle != "1":
+            errors = subprocess.run([binary], input=command + "\n", capture_output=True, text=True,
+                                    check=False).stderr
+            check.expect(False, f"{what}: {reports} model reports, idle {idle}: {errors[:600]}")
+        check.expect(int(sticky, 16) == network.sticky,
+                     f"{what}: sticky {sticky}, expected {network.sticky:016x}")
+        check.expect(got_passes == passes, f"{what}: logic BIST passes {got_passes}, expected {passes}")
+        check.expect(got_chains == chains, f"{what}: loaded chains {got_chains[:200]}, expected "
+                                           f"{chains[:200]}")
+    print(f"  compress_bench: {len(cases)} runs, {mutated} with a wrong pin or log word, "
+          f"{caught} of them reported; " + ", ".join(f"{v} {k}" for k, v in totals.items()),
+          flush=True)
+    return check
+
+
+def check_compress_generator(binary, rng, count):
+    check = Check("compress_generator")
+    commands, cases = [], []
+    for _ in range(count):
+        nodes = rng.randint(1, 4)
+        channels = rng.randint(1, 32)
+        lengths = [[rng.randint(1, 16) for _ in range(channels)] for _ in range(nodes)]
+        network = Network(rng, nodes, channels, 4, lengths)
+        hosts, offset = [], 0
+        for node in range(nodes):
+            host = Host(rng, node, channels, offset)
+            host.active = True
+            offset += ref.slot_size(host.record())
+            hosts.append(host)
+        longest = max(host.warmup + host.length for host in hosts)
+        frames = longest + rng.choice((0, 2)) if rng.random() < 0.85 else rng.randint(1, longest)
+        config = network.configure(hosts, frames, offset)
+        given_inputs, given_compare = {}, {}
+        for host in hosts:
+            if not host.compressed:
+                continue
+            if rng.random() < 0.5:
+                given_inputs[host.node] = [rng.getrandbits(8) for _ in
+                                           range(host.warmup + host.length - rng.choice((0, 0, 1)))]
+            if host.compare and rng.random() < 0.5:
+                given_compare[host.node] = [(rng.getrandbits(8), rng.getrandbits(8))
+                                            for _ in range(rng.randint(1, host.length))]
+        unmask = rng.choice((0.0, 0.5))
+        patterns = rng.randint(1, 3)
+        length_text = ",".join(f"{k}:{c}:{lengths[k][c]}" for k in range(nodes) for c in range(channels))
+        inputs_text = ";".join(f"{k}=" + ".".join(f"{v:x}" for v in values)
+                               for k, values in given_inputs.items()) or "-"
+        compare_text = ";".join(f"{k}=" + ".".join(f"{e:x}/{m:x}" for e, m in values)
+                                for k, values in given_compare.items()) or "-"
+        commands.append(f"cgen {nodes} {channels} {rng.getrandbits(32)} {hex_list(config)} "
+                        f"{length_text} {inputs_text} {compare_text} 0 {unmask} {patterns}")
+        cases.append((network, hosts, frames, max(offset, 32), given_inputs, given_compare, unmask))
+    compressed = 0
+    for (network, hosts, frames, frame_bits, given_inputs, given_compare, unmask), reply in zip(
+            cases, driver(binary, commands)):
+        body = reply.split(" ", 1)[1] if " " in reply else ""
+        payloads = [[int(w, 16) for w in part.split()] for part in body.split("/")]
+        for number, payload in enumerate(payloads):
+            bits = [word >> b & 1 for word in payload for b in range(32)]
+            for host in hosts:
+                core = network.cores[host.node]
+                width = min(host.channels, network.channels)
+                slot = ref.slot_size(host.record())
+                what = f"pattern {number} host {host.node} (d {host.inputs} w {host.channels} " \
+                       f"L {host.length} P {frames})"
+                if host.offset + slot > frame_bits:
+                    continue
+                if host.compressed:
+                    compressed += 1
+                    state = 0
+                    for frame, used, kind, shift in ref.used_frames(frames, host.inputs, host.length):
+                        base = frame * frame_bits + host.offset
+                        value = sum(bits[base + i] << i for i in range(host.inputs)) if frame >= 0 else 0
+                        given = given_inputs.get(host.node) if number == 0 else None
+                        if given is not None and frame >= 0 and used < len(given):
+                            check.expect(value == given[used] & ((1 << host.inputs) - 1),
+                                         f"{what}: used frame {used} inputs {value:x}, given "
+                                         f"{given[used]:x}")
+                        state = ref.decompressor_frame(state, value, host.inputs)
+                        if kind == "warmup" or frame < 0:
+                            continue
+                        outputs = ref.compactor_outputs(core.scan_out(), width)
+                        if host.compare:
+                            expect = sum(bits[base + host.inputs + o] << o for o in range(8))
+                            mask = sum(bits[base + host.inputs + 8 + o] << o for o in range(8))
+                            pairs = given_compare.get(host.node) if number == 0 else None
+                            if pairs is not None and shift < len(pairs):
+                                check.expect((expect, mask) == pairs[shift],
+                                             f"{what}: shift {shift} compare {expect:02x}/{mask:02x}, "
+                                             f"given {pairs[shift][0]:02x}/{pairs[shift][1]:02x}")
+                            else:
+                                check.expect(expect == outputs and (unmask or mask == 0xFF),
+                                             f"{what}: shift {shift} expect {expect:02x} mask "
+                                             f"{mask:02x}, compacted scan-out {outputs:02x}")
+                        core.shift(ref.phase_shift(state, width), ref.channel_mask(width))
+                else:
+                    for frame in range(max(0, frames - host.length), frames):
+                        base = frame * frame_bits + host.offset
+                        scan_in = sum(bits[base + c] << c for c in range(host.channels))
+                        out = core.scan_out()
+                        if host.compare:
+                            for c in range(width):
+                                check.expect(bits[base + host.channels + c] == out >> c & 1,
+                                             f"{what}: frame {frame} expect bit {c}")
+                        core.shift(scan_in & ref.channel_mask(network.channels), ref.channel_mask(width))
+            for host in hosts:
+                for _ in range(host.capture):
+                    network.cores[host.node].capture(host.ce & ref.channel_mask(network.channels))
+    print(f"  compress_generator: {compressed} compressed host patterns decoded", flush=True)
+    return check
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--driver", required=True, help="model driver binary")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--runs", type=int, default=2000)
+    parser.add_argument("--only", default="", help="sections to run, comma separated")
     args = parser.parse_args()
 
     started = time.process_time()
@@ -450,8 +971,14 @@ def main():
         ("pins", lambda rng: check_pins(args.driver, rng, 200)),
         ("bench", lambda rng: check_bench(args.driver, rng, 150)),
         ("packets", lambda rng: check_packets(args.driver, rng, 400)),
+        ("compress_words", lambda rng: check_compress_words(args.driver, rng)),
+        ("compress_cubes", lambda rng: check_compress_cubes(args.driver, rng, 200)),
+        ("compress_generator", lambda rng: check_compress_generator(args.driver, rng, 150)),
+        ("compress_bench", lambda rng: check_compress_bench(args.driver, rng, 200)),
     )
     for index, (name, section) in enumerate(sections):
+        if args.only and name not in args.only.split(","):
+            continue
         print(f"Checking {name}, seed {args.seed}", flush=True)
         section_start = time.process_time()
         rng = random.Random(args.seed * 1000 + index)
@@ -462,7 +989,7 @@ def main():
             check.expect(False, f"could not run: {error}")
         results.append(check.finish(section_start))
     children = os.times()
-    print(f"Logic BIST cross-check: {sum(results)} of {len(results)} sections passed, "
+    print(f"Logic BIST and compression cross-check: {sum(results)} of {len(results)} sections passed, "
           f"{time.process_time() - started:.1f} CPU s here and "
           f"{children.children_user + children.children_system:.1f} CPU s in the model driver",
           flush=True)
