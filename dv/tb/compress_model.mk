@@ -26,3 +26,6 @@ test-compress-model:
 	  $(COMPRESS_MODEL_DRIVER) $(COMPRESS_MODEL_CUBES); \
 	  echo $$? > $(COMPRESS_MODEL_BUILD)/status; } 2>&1 | tee $(COMPRESS_MODEL_LOG)
 	@test "$$(cat $(COMPRESS_MODEL_BUILD)/status)" = 0
+
+# Top-level smoke of the default ground configuration
+TOP_TESTS_CFG0 += compress_model_smoke:1
