@@ -18,6 +18,7 @@ module tb_scan_host;
   import tb_prpg_pkg::prpg_step;
   import tb_prpg_pkg::misr_step;
   import tb_prpg_pkg::phase_bit;
+  import tb_prpg_pkg::decompress_step;
 
   localparam int BUS = `TB_BUS;
   localparam int CHANNELS = `TB_CHANNELS;
@@ -90,6 +91,7 @@ module tb_scan_host;
   bit          [31:0] sample_ce;
   int                 bubble_permille;
   int unsigned        timing_state;
+  bit          [31:0] held_in;
 
   localparam int RUN_IDLE = 2;
   localparam int BUSY_LIMIT = 4;
@@ -190,7 +192,11 @@ module tb_scan_host;
         window_length = 0;
       end
       if (!scan_shift && !scan_capture && scan_ce != 0) fail("ce outside shift and capture");
+      if (!scan_shift && scan_in !== held_in)
+        fail($sformatf("scan_in %h between shifts, held value %h", scan_in, held_in));
     end
+    if (!rst_n) held_in = '0;
+    else if (scan_shift) held_in = scan_in;
   end
 
   // Drive one pattern as the network would, with random idle cycles. With
@@ -202,7 +208,7 @@ module tb_scan_host;
     int total = frames * frame_bits;
     int count = (cut_words < 0) ? (total + BUS - 1) / BUS : cut_words * 32 / BUS;
     host_cfg_t h = model.host[0];
-    int size = h.compare ? 3 * h.width : h.width;
+    int size = model.slot_size(0);
     int complete_word[$];
     for (int f = 0; f < frames; f++) begin
       if (h.active && f >= frames - h.length && h.offset + size <= frame_bits &&
@@ -301,12 +307,14 @@ module tb_scan_host;
     c.length_minus1 = SHIFT_W'(h.length - 1);
     c.capture_minus1 = 4'(h.capture - 1);
     c.capture_ce_mask = h.ce_mask;
+    c.compressed = h.compressed;
+    c.inputs_log2 = 2'(h.inputs_log2);
     return c;
   endfunction
 
   // Run patterns under one configuration, reading each log during the next pattern
   task automatic run_patterns(host_cfg_t h, int frames, int frame_bits, int count,
-                              int error_permille);
+                              int error_permille, int mask_permille = 900);
     int ids[] = new[1];
     host_cfg_t cfgs[] = new[1];
     bit [31:0] scratch[$];
@@ -322,7 +330,7 @@ module tb_scan_host;
       int pattern = model.pattern;
       int logs_before = model.logs.size();
       packet_t expected;
-      model.make_pattern(error_permille, 900, words);
+      model.make_pattern(error_permille, mask_permille, words);
       expected = (model.logs.size() > logs_before) ? model.logs.pop_back() : null;
       drive_pattern(words, pattern);
       repeat (24) @(posedge clk);
@@ -516,6 +524,205 @@ module tb_scan_host;
     end_case("chain_65536");
   endtask
 
+  // Compressed host with d = 2^inputs_log2 whose slot fits the frame
+  function automatic host_cfg_t compressed_host(int inputs_log2, bit compare, int frame_bits,
+                                                int length);
+    host_cfg_t h;
+    h.active = 1;
+    h.compare = compare;
+    h.compressed = 1;
+    h.inputs_log2 = inputs_log2;
+    h.width = $urandom_range(1, CHANNELS);
+    h.length = length;
+    h.capture = $urandom_range(1, 16);
+    h.ce_mask = $urandom();
+    h.offset = $urandom_range(0, frame_bits - (1 << inputs_log2) - (compare ? 16 : 0));
+    return h;
+  endfunction
+
+  function automatic int compressed_frame_bits();
+    return $urandom_range((BUS > 24) ? BUS : 24, BUS + 40);
+  endfunction
+
+  // Check the bench's decompressor and tables against the specification's
+  // statements: the warm-up sets any state, and the phase shifter is nonsingular
+  task automatic check_compression_tables();
+    bit [31:0] rows[32];
+    int rank = 0;
+    for (int log2 = 0; log2 < 4; log2++) begin
+      int d = 1 << log2;
+      int warmup = 32 / d;
+      bit [31:0] target = $urandom();
+      logic [7:0] inputs[32];
+      logic [31:0] state = '0;
+
+      // Input i of warm-up frame I - 1 - m lands on bit i * 32 / d + m
+      for (int u = 0; u < warmup; u++) begin
+        inputs[u] = '0;
+        for (int i = 0; i < d; i++) inputs[u][i] = target[i*warmup+warmup-1-u];
+      end
+      for (int u = 0; u < warmup; u++) state = decompress_step(state, inputs[u], log2);
+      if (state !== target)
+        fail($sformatf("d = %0d: warm-up gives %h, expected %h", d, state, target));
+    end
+    foreach (rows[c]) rows[c] = tb_prpg_pkg::PHASE_TAPS[c];
+    for (int b = 0; b < 32; b++) begin
+      int pivot = -1;
+      for (int r = rank; r < 32; r++) if (rows[r][b]) pivot = r;
+      if (pivot >= 0) begin
+        bit [31:0] row = rows[pivot];
+        rows[pivot] = rows[rank];
+        rows[rank] = row;
+        for (int r = 0; r < 32; r++) if (r != rank && rows[r][b]) rows[r] ^= row;
+        rank++;
+      end
+    end
+    if (rank != 32) fail($sformatf("phase shifter matrix of rank %0d", rank));
+  endtask
+
+  // Every d with compare on and off, P at or above I + L, random slot places
+  task automatic case_compressed(string name, int bubbles);
+    start_case();
+    check_compression_tables();
+    bubble_permille = bubbles;
+    make_core(16);
+    for (int r = 0; r < 8; r++) begin
+      int inputs_log2 = r % 4;
+      int length = $urandom_range(1, 16);
+      int frames = (32 >> inputs_log2) + length + $urandom_range(0, 5);
+      int frame_bits = compressed_frame_bits();
+      host_cfg_t h = compressed_host(inputs_log2, r < 4, frame_bits, length);
+      $display("  d %0d, compare %0b, w %0d, L %0d, P %0d, F %0d", 1 << inputs_log2, h.compare,
+               h.width, length, frames, frame_bits);
+      run_patterns(h, frames, frame_bits, 2, 80);
+    end
+    end_case(name);
+  endtask
+
+  // I + L above P: a shortened warm-up, and P at or below L with no warm-up
+  task automatic case_compressed_short();
+    start_case();
+    bubble_permille = 100;
+    make_core(12);
+    for (int r = 0; r < 8; r++) begin
+      int inputs_log2 = r % 4;
+      int length = $urandom_range(2, 12);
+      int frames = (r < 4) ? length + $urandom_range(0, (32 >> inputs_log2) - 1) :
+          $urandom_range(1, length);
+      int frame_bits = compressed_frame_bits();
+      host_cfg_t h = compressed_host(inputs_log2, 1'b1, frame_bits, length);
+      $display("  d %0d, L %0d, P %0d", 1 << inputs_log2, length, frames);
+      run_patterns(h, frames, frame_bits, 2, 100);
+    end
+    end_case("compressed_short_patterns");
+  endtask
+
+  // Mode changes between patterns on one core, a logic BIST run on a host
+  // configured compressed, a full log and a slot past the frame end
+  task automatic case_compressed_modes();
+    host_cfg_t h;
+    int frame_bits = 3 * CHANNELS + 24;
+    start_case();
+    bubble_permille = 150;
+    make_core(10);
+    if (frame_bits < BUS) frame_bits = BUS + 8;
+    h = random_host(10, frame_bits);
+    h.length = 10;
+    run_patterns(h, 10, frame_bits, 1, 60);
+    h = compressed_host(3, 1'b1, frame_bits, 10);
+    run_patterns(h, 14, frame_bits, 2, 60);
+    h = compressed_host(0, 1'b1, frame_bits, 10);
+    run_patterns(h, 42, frame_bits, 1, 60);
+    h.inputs_log2 = 1;
+    run_patterns(h, 26, frame_bits, 1, 60);
+    h = random_host(10, frame_bits);
+    h.length = 10;
+    h.compare = 1;
+    run_patterns(h, 10, frame_bits, 1, 60);
+    h = compressed_host(2, 1'b1, frame_bits, 10);
+    run_patterns(h, 18, frame_bits, 1, 1000);
+    lbist_run(h, 2, 1'b1);
+    run_patterns(h, 18, frame_bits, 1, 60);
+    h.offset = frame_bits - 19;
+    run_patterns(h, 18, frame_bits, 1, 60);
+    h = compressed_host(3, 1'b0, frame_bits, 10);
+    lbist_run(h, 1, 1'b0);
+    run_patterns(h, 14, frame_bits, 2, 0);
+    end_case("compressed_mode_changes");
+  endtask
+
+  // One channel shows unknown values and its three outputs are masked on every
+  // shift, while errors on another channel must still fail every shift they hit
+  task automatic case_compressed_unknown();
+    host_cfg_t h;
+    int frame_bits = compressed_frame_bits();
+    int unknown;
+    int failing;
+    start_case();
+    bubble_permille = 0;
+    make_core(12);
+    for (int r = 0; r < 4; r++) begin
+      h = compressed_host(r, 1'b1, frame_bits, 12);
+      if (CHANNELS > 1 && h.width < 2) h.width = 2;
+      unknown = $urandom_range(0, h.width - 1);
+      model.masked_outputs = tb_prpg_pkg::COMPACTOR_ROWS[unknown];
+      model.error_channel = (CHANNELS == 1) ? $urandom_range(1, 31) :
+          (unknown + $urandom_range(1, h.width - 1)) % h.width;
+      core.unknown = unknown;
+      model.injected = 0;
+      failing = model.fail_count;
+      $display("  d %0d, w %0d, unknown channel %0d, errors on channel %0d", 1 << r, h.width,
+               unknown, model.error_channel);
+      run_patterns(h, (32 >> r) + 12, frame_bits, 2, 300, 1000);
+      if (model.fail_count - failing != model.injected)
+        fail($sformatf("model predicts %0d failing shifts for %0d channel errors",
+                       model.fail_count - failing, model.injected));
+    end
+    core.unknown = -1;
+    model.masked_outputs = '0;
+    model.error_channel = -1;
+    end_case("compressed_unknown_channel");
+  endtask
+
+  // Abort markers in warm-up and shift frames of compressed patterns, each
+  // followed by a whole pattern
+  task automatic case_compressed_abort();
+    int ids[] = new[1];
+    host_cfg_t cfgs[] = new[1];
+    bit [31:0] scratch[$];
+    int frame_bits = compressed_frame_bits();
+    start_case();
+    bubble_permille = 200;
+    make_core(8);
+    for (int r = 0; r < 4; r++) begin
+      bit [31:0] words[$];
+      int pattern;
+      int cut;
+      int logs_before;
+      packet_t expected;
+      ids[0]  = 0;
+      cfgs[0] = compressed_host(3 - r, 1'b1, frame_bits, 8);
+      model.config_words(ids, cfgs, 1'b1, (32 >> (3 - r)) + 8, frame_bits, scratch);
+      cfg = node_cfg(cfgs[0]);
+      @(posedge clk);
+      #1;
+      pattern = model.pattern;
+      cut = $urandom_range(1, model.pattern_words() - 1);
+      $display("  d %0d: pattern %0d cut after %0d of %0d words", 8 >> r, pattern, cut,
+               model.pattern_words());
+      model.make_pattern(300, 900, words, cut);
+      drive_pattern(words, pattern, cut);
+      words = {};
+      logs_before = model.logs.size();
+      model.make_pattern(300, 900, words);
+      expected = (model.logs.size() > logs_before) ? model.logs.pop_back() : null;
+      drive_pattern(words, pattern);
+      repeat (24) @(posedge clk);
+      #1;
+      check_log(pattern, expected);
+    end
+    end_case("compressed_abort_marker");
+  endtask
 
   // Logic BIST: check every cycle of the ports against the predicted run
   always @(negedge clk) begin
@@ -923,6 +1130,12 @@ module tb_scan_host;
     case_lbist_limits();
     case_lbist_cancel();
     case_lbist_abort();
+    case_compressed("compressed_every_d", 0);
+    case_compressed("compressed_every_d_with_bubbles", 300);
+    case_compressed_short();
+    case_compressed_modes();
+    case_compressed_unknown();
+    case_compressed_abort();
     $display("scan host testbench done: %0d errors", errors);
     if (errors != 0) $fatal(1, "scan host testbench failed");
     $finish;

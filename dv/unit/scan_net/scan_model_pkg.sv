@@ -13,6 +13,8 @@ package scan_model_pkg;
     int        length;
     int        capture;
     bit [31:0] ce_mask;
+    bit        compressed;
+    int        inputs_log2;
   } host_cfg_t;
 
   typedef enum {
@@ -38,6 +40,7 @@ package scan_model_pkg;
     int        index;
     int        channel;
     bit [31:0] xor_vector;
+    bit        compacted;
   } fail_t;
 
   function automatic bit [31:0] low_mask(int width);
@@ -53,6 +56,7 @@ package scan_model_pkg;
   class core_t;
     int channels;
     bit chain[MAX_CH][$];
+    int unknown = -1;
 
     function new(int channels, int lengths[]);
       this.channels = channels;
@@ -71,9 +75,11 @@ package scan_model_pkg;
       return copy;
     endfunction
 
+    // A channel set as unknown shows random values, which a clone does not
     function bit [31:0] outputs();
       bit [31:0] value = '0;
       for (int c = 0; c < channels; c++) value[c] = chain[c][chain[c].size()-1];
+      if (unknown >= 0 && unknown < channels) value[unknown] = 1'($urandom_range(0, 1));
       return value;
     endfunction
 
@@ -160,6 +166,12 @@ package scan_model_pkg;
     int kept_hosts[$];
     lbist_expect_t lbist_results[$];
 
+    // Compressed expect choice: outputs whose mask bits are forced clear, and a
+    // channel whose errors flip its compactor row in place of random bits
+    bit [7:0] masked_outputs;
+    int error_channel = -1;
+    int injected;
+
     function new(int nodes, int bus, int channels, int depth);
       this.nodes = nodes;
       this.bus = bus;
@@ -191,6 +203,7 @@ package scan_model_pkg;
     endfunction
 
     function int slot_size(int k);
+      if (host[k].compressed) return (1 << host[k].inputs_log2) + (host[k].compare ? 16 : 0);
       return host[k].compare ? 3 * host[k].width : host[k].width;
     endfunction
 
@@ -205,7 +218,8 @@ package scan_model_pkg;
         words.push_back(
             32'(ids[j]) | (32'(c.active) << 8) | (32'(c.compare) << 9) |
                         (32'(c.width - 1) << 10) | (32'(c.offset) << 16));
-        words.push_back(32'(c.length - 1) | (32'(c.capture - 1) << 16));
+        words.push_back(32'(c.length - 1) | (32'(c.capture - 1) << 16) |
+                        (32'(c.compressed) << 20) | (32'(c.inputs_log2) << 21));
         words.push_back(c.ce_mask);
         if (ids[j] < nodes) begin
           host[ids[j]]  = c;
@@ -233,7 +247,10 @@ package scan_model_pkg;
 
       // Choose expect bits from the core's predicted outputs
       for (int k = 0; k < nodes; k++) begin
-        if (host[k].active && host[k].compare && slot_fits(k)) begin
+        if (host[k].active && host[k].compressed && slot_fits(k)) begin
+          core_t core = pred[k].clone();
+          compressed_frames(k, bits, core, 1'b1, error_permille, mask_permille, -1, fails);
+        end else if (host[k].active && host[k].compare && slot_fits(k)) begin
           core_t core = pred[k].clone();
           int w = host[k].width;
           for (int f = 0; f < frames; f++) begin
@@ -258,7 +275,9 @@ package scan_model_pkg;
         if (host[k].active) begin
           int w = host[k].width;
           bit [31:0] wmask = low_mask(w) & low_mask(channels);
-          if (slot_fits(k)) begin
+          if (slot_fits(k) && host[k].compressed) begin
+            compressed_frames(k, bits, pred[k], 1'b0, 0, 0, cut_words, fails);
+          end else if (slot_fits(k)) begin
             for (int f = 0; f < frames; f++) begin
               if (f >= frames - host[k].length &&
                   (cut_words < 0 || f * frame_bits + host[k].offset + slot_size(
@@ -284,7 +303,7 @@ package scan_model_pkg;
                 pred[k].shift(scan_in, wmask);
                 difference = (out_bits ^ expect_bits) & mask_bits & wmask;
                 if (host[k].compare && difference != 0) begin
-                  fails.push_back('{k, index, first_one(difference), difference});
+                  fails.push_back('{k, index, first_one(difference), difference, 1'b0});
                   sticky[k] = 1;
                   fail_count++;
                 end
@@ -318,6 +337,81 @@ package scan_model_pkg;
       pattern = (pattern + 1) % 65536;
     endfunction
 
+    // Walk the used frames of a compressed host. The decompressor is cleared at
+    // the first used frame, and frames that would lie before the pattern
+    // (I + L above P) step it with zero inputs. With choose set, the expect
+    // and mask bits of every shift frame are drawn from the compacted outputs
+    // of the core given; otherwise the shifts and compares are predicted and
+    // the core is shifted.
+    function automatic void compressed_frames(int k, ref bit bits[], input core_t core, bit choose,
+                                              int error_permille, int mask_permille,
+                                              int cut_words, ref fail_t fails[$]);
+      int d = 1 << host[k].inputs_log2;
+      int warmup = 32 / d;
+      int first_used = frames - warmup - host[k].length;
+      int w = host[k].width;
+      bit [31:0] wmask = low_mask(w) & low_mask(channels);
+      logic [31:0] state = '0;
+      for (int u = 0; u < warmup + host[k].length; u++) begin
+        int f = first_used + u;
+        int base = f * frame_bits + host[k].offset;
+        int index = u - warmup;
+        logic [7:0] inputs = '0;
+        bit [31:0] scan_in;
+        bit [31:0] out_bits;
+        bit [7:0] outputs;
+        bit [7:0] expect_bits;
+        bit [7:0] mask_bits;
+        bit [7:0] difference;
+
+        // Step the decompressor, with zero inputs before the pattern
+        if (f >= 0) for (int i = 0; i < d; i++) inputs[i] = bits[base+i];
+        if (f >= 0 && !choose && cut_words >= 0 && base + slot_size(k) > 32 * cut_words) break;
+        state = decompress_step(state, inputs, host[k].inputs_log2);
+        if (f < 0 || index < 0) continue;
+
+        // Shift j: channels from the phase shifter, scan-out through the compactor
+        for (int c = 0; c < 32; c++) scan_in[c] = phase_bit(state, 5'(c));
+        scan_in &= wmask;
+        out_bits = core.outputs() & low_mask(channels);
+        outputs  = compact(out_bits & wmask);
+        core.shift(scan_in, wmask);
+        if (choose) begin
+          if (host[k].compare) begin
+            expect_bits = outputs;
+            for (int o = 0; o < 8; o++) begin
+              if (error_channel < 0) expect_bits[o] ^= ($urandom_range(0, 999) < error_permille);
+              mask_bits[o] = ($urandom_range(0, 999) < mask_permille) && !masked_outputs[o];
+            end
+            if (error_channel >= 0 && $urandom_range(0, 999) < error_permille) begin
+              expect_bits ^= COMPACTOR_ROWS[error_channel];
+              injected++;
+            end
+            for (int o = 0; o < 8; o++) begin
+              bits[base+d+o]   = expect_bits[o];
+              bits[base+d+8+o] = mask_bits[o];
+            end
+          end
+          continue;
+        end
+        events[k].push_back('{EV_SHIFT, scan_in, wmask, 0, pattern, index, -1});
+        shift_count++;
+        if (host[k].compare) begin
+          for (int o = 0; o < 8; o++) begin
+            expect_bits[o] = bits[base+d+o];
+            mask_bits[o]   = bits[base+d+8+o];
+          end
+          difference = (outputs ^ expect_bits) & mask_bits;
+          if (difference != 0) begin
+            fails.push_back('{k, index, first_one(32'(difference)),
+                              32'(difference) | (32'(mask_bits) << 8), 1'b1});
+            sticky[k] = 1;
+            fail_count++;
+          end
+        end
+      end
+    endfunction
+
     function bit slot_fits(int k);
       return host[k].offset + slot_size(k) <= frame_bits;
     endfunction
@@ -335,7 +429,8 @@ package scan_model_pkg;
         foreach (fails[i]) begin
           if (fails[i].host == k) begin
             if (logged < depth) begin
-              record.push_back(32'(fails[i].index) | (32'(fails[i].channel) << 16));
+              record.push_back(32'(fails[i].index) | (32'(fails[i].channel) << 16) |
+                               (32'(fails[i].compacted) << 21));
               record.push_back(fails[i].xor_vector);
               logged++;
             end else if (extra < 65535) begin
