@@ -733,6 +733,59 @@ point of its own (Cases without a cover point).
      - An LBIST_RESULT with no entry, read before any run
      - ``lbist_l4_result_read`` (cfg0)
 
+Test compression
+~~~~~~~~~~~~~~~~
+
+The used frames, warm-up frames and shifts of a compressed host, its compactor
+compare and compacted log entries, and the changes between modes
+(``dv/tb/bind/cover_compress.sv``). The review case C3 is shown by
+``cp_compress_masked_output`` and ``cp_compress_log_several_channels``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_compress_used_frame_d1``
+     - A used frame of a host with one decompressor input
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_used_frame_d2``
+     - A used frame of a host with two decompressor inputs
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_used_frame_d4``
+     - A used frame of a host with four decompressor inputs
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_used_frame_d8``
+     - A used frame of a host with eight decompressor inputs
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_warmup_frame``
+     - A warm-up frame, which steps the decompressor and makes no shift
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_shift``
+     - A shift of a compressed host
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_masked_output``
+     - A compressed compare with a mask bit of zero on an output
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_log_compacted``
+     - A compacted entry written to a host log
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_log_several_channels``
+     - A compacted entry with every output compared, several outputs failing
+       and an XOR that matches no row of the compactor table
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_mode_switch``
+     - A host that takes a pattern in the other mode than its previous one
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_short_pattern``
+     - A compressed host whose I_k + L_k is greater than P
+     - ``test_top_compress`` (cfg0)
+   * - ``cp_compress_lbist_start``
+     - A logic BIST run starts on a host configured compressed
+     - ``test_top_compress`` (cfg0)
+
 Cases without a cover point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

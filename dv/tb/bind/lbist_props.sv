@@ -2,6 +2,9 @@
 
 module cpn_lbist_run_props
   import cpn_pkg::*;
+  import tb_prpg_pkg::prpg_step;
+  import tb_prpg_pkg::misr_step;
+  import tb_prpg_pkg::phase_bit;
 #(
     parameter int unsigned CHANNELS = 1,
     parameter int unsigned INDEX = 0
@@ -23,44 +26,6 @@ module cpn_lbist_run_props
   localparam int unsigned LENGTH_W = SHIFT_W + 1;
   localparam int unsigned POS_W = SHIFT_W + 2;
   localparam logic [MAX_CHANNELS-1:0] BUILD_MASK = MAX_CHANNELS'((64'd1 << CHANNELS) - 1);
-
-  // Polynomials and phase shifter taps as the specification gives them
-  localparam logic [31:0] PRPG_POLY = 32'h0040_0007;
-  localparam logic [31:0] MISR_POLY = 32'h0000_00AF;
-  localparam logic [31:0] TAPS[32] = '{
-      32'h0002_0009,
-      32'h4000_0102,
-      32'h0000_2804,
-      32'h0104_0008,
-      32'h0080_0030,
-      32'h1004_0020,
-      32'h8000_0042,
-      32'h0000_10C0,
-      32'h0200_0900,
-      32'h0001_0240,
-      32'h0028_0400,
-      32'h0400_0801,
-      32'h8000_3000,
-      32'h0400_2010,
-      32'h0000_4280,
-      32'h0010_C000,
-      32'h0009_0002,
-      32'h0102_4000,
-      32'h2804_0000,
-      32'h0008_0104,
-      32'h0030_0080,
-      32'h0020_1004,
-      32'h0042_8000,
-      32'h10C0_0000,
-      32'h0900_0200,
-      32'h0240_0001,
-      32'h0400_0028,
-      32'h0801_0400,
-      32'h3000_8000,
-      32'h2010_0400,
-      32'h4280_0000,
-      32'hC000_0010
-  };
 
   typedef enum logic [1:0] {
     RECORD_NONE,
@@ -216,8 +181,8 @@ module cpn_lbist_run_props
     end else if (took_seed) begin
       prpg <= word.word_lo;
     end else if (shift_next) begin
-      prpg <= {prpg[WORD_W-2:0], 1'b0} ^ (prpg[WORD_W-1] ? PRPG_POLY : '0);
-      for (int c = 0; c < MAX_CHANNELS; c++) expect_in[c] <= ^(prpg & TAPS[c]) && used[c];
+      prpg <= prpg_step(prpg);
+      for (int c = 0; c < MAX_CHANNELS; c++) expect_in[c] <= phase_bit(prpg, 5'(c)) && used[c];
     end
   end
 
@@ -231,9 +196,7 @@ module cpn_lbist_run_props
       sample_valid <= active && in_shift && (phase_count != '0);
       sample <= scan_out & BUILD_MASK;
       if (run_starts || armed_abort) misr <= '0;
-      else if (sample_valid)
-        misr <= {misr[WORD_W-2:0], 1'b0} ^ (misr[WORD_W-1] ? MISR_POLY : '0) ^
-            (WORD_W'(sample) & record_mask);
+      else if (sample_valid) misr <= misr_step(misr, WORD_W'(sample) & record_mask);
     end
   end
 

@@ -79,6 +79,10 @@ module cpn_scan_host_props
       shifts < COUNT_W'(cfg.length_minus1) + COUNT_W'(1))
   else $error("cpn_scan_host: more shifts in a pattern than its longest chain");
 
+  scan_in_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !scan_shift |-> $stable(scan_in))
+  else $error("cpn_scan_host: scan-in changed without a shift");
+
   scan_capture_length :
   assert property (@(posedge clk) disable iff (!rst_n) capture_q && !scan_capture && !cut |->
       window == 5'(cfg.capture_minus1) + 5'd1)
