@@ -32,8 +32,7 @@ module cpn_scan_host
   localparam int unsigned USE_W = SHIFT_W + 2;
   localparam int unsigned OUTPUT_W = COMPACT_OUTPUTS;
   localparam logic [MAX_CHANNELS-1:0] CHANNEL_MASK = MAX_CHANNELS'((64'd1 << CFG.channels) - 1);
-  // A failing shift is logged at most three cycles after the capture marker passes the host, and
-  // the merger takes the counts NET_LOG_LATENCY + 2 cycles after the marker passes the last host
+  // Log writes end 3 cycles after a marker, and the merger counts them up to NET_LOG_LATENCY + 1
   localparam int unsigned WRITE_BOUND = 3;
 
   // Thermometer code, bits below n set
