@@ -474,6 +474,75 @@ scan-network testbench case that failed before its fix.
      - ``lbist_abort_before_and_after_start`` and
        ``lbist_abort_after_drain`` (scan-network testbench, every build)
 
+Test compression
+----------------
+
+The test compression plan was reviewed against the requirements by one
+reader, who worked cases in which a compressed host meets the rest of the
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - 64 nodes, host 63 compressed with compare on, its only mismatch on its
+       last shift. A compactor register ahead of the compare writes its log
+       one cycle after an uncompressed host would. The merger reads the log
+       at its fixed latency before the entry is in, the entry lands in a
+       slot that pattern n + 2 reuses, and a sticky-fail clear sent at once
+       runs before the late fail, so the next status reports a pass.
+     - medium
+     - The compactor sits in the existing compare stage, so a compressed
+       host writes its log in the same cycle after its shift as an
+       uncompressed one, and the logging latency, the CONTROL drain and K
+       stay as they were. The host asserts that its shift and log latencies
+       are the same in both modes and that no log write comes after the
+       merger may have read its pattern.
+     - ``compress_64_nodes`` (top, 64 nodes, simulator), the scan host
+       assertions in every top-level and scan host test
+   * - C2
+     - Injection stages taken as the first d_k of 0, 4, ..., 28. At d_k = 2
+       and 4 the warm-up frames reach only stages 0 to 19, the state after
+       the warm-up has rank 20, and a care bit on a channel whose taps all
+       lie above stage 20 cannot be placed at shift 0.
+     - low
+     - Stages spaced 32 / d_k apart and nested, so the warm-up reaches every
+       state at every d_k. The specification gives the stages and the
+       mapping from warm-up inputs to the register.
+     - ``test-compress-model`` (rank 32 of the warm-up at each d_k, the
+       nonsingular phase shifter), ``compress_care_bits`` (top, d_k = 1, 2,
+       4 and 8), ``compressed_every_d`` (scan host testbench)
+   * - C3
+     - X on a masked channel and an error on another channel, or three
+       channels failing in one shift whose outputs give a fourth channel's
+       row. The entry does not carry the mask, so software cannot tell
+       either case from a single failing channel.
+     - low
+     - A compacted entry carries the shift's eight mask bits beside the
+       output XOR and a compacted flag. Only an entry with every output
+       compared whose XOR equals one row of the table names a channel, and
+       other entries are diagnosed by running the pattern uncompressed.
+     - ``compress_x_masking`` and ``compress_wide_long`` (top),
+       ``compressed_unknown_channel`` (scan host testbench)
+   * - C4
+     - 63 uncompressed hosts of 500-bit chains share a pattern with one
+       compressed host at d_k = 1. The 32 warm-up frames make P = 532, and
+       the other hosts' slots in them are padding, so at most 94% of the
+       stream reaches chains.
+     - low
+     - The specification states that a compressed host lengthens its
+       pattern by I_k frames for every host in it and advises grouping
+       compressed hosts or d_k = 8 in mixed patterns. The stream-efficiency
+       targets stay measured on uncompressed patterns.
+     - ``measure_compress_ratio`` and ``measure_compress_mixed`` (top,
+       simulator), ``measure_stream_crc`` and ``measure_stream_rs16``
+
 Budgets
 -------
 
