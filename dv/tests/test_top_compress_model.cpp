@@ -72,6 +72,14 @@ int check_cube(Harness& h, const HostPlan& host, const std::vector<CareBit>& car
   return wrong;
 }
 
+// Wait for every predicted shift, window and log, and report the patterns so far
+bool finish(Harness& h, ScanSession& scan) {
+  const bool done = scan.finish(300000);
+  h.info("%u patterns sent, %lu failing shifts and %lu FAIL_LOG packets so far", h.scan().patterns_sent(),
+         static_cast<unsigned long>(h.scan().failing_shifts()), static_cast<unsigned long>(h.scan().fail_logs_seen()));
+  return done;
+}
+
 }  // namespace
 
 // One compressed host at each d with short chains: random patterns with failing and masked
@@ -110,7 +118,7 @@ CPN_TEST(compress_model_smoke) {
   }
   scan.add_patterns(1, 0.0, 0.0);
   scan.send_stream(0);
-  if (!scan.finish(300000)) return;
+  if (!finish(h, scan)) return;
   for (const HostPlan& host : plan) check_cube(h, host, cubes[host.node]);
   const uint64_t compressed_logs = h.scan().fail_logs_seen();
 
@@ -124,16 +132,17 @@ CPN_TEST(compress_model_smoke) {
   configure_plan(h, scan, plan, 1, false);
   scan.add_patterns(1, 0.03, 0.0);
   scan.send_stream(0);
-  if (!scan.finish(300000)) return;
+  if (!finish(h, scan)) return;
 
   h.info("patterns shorter than I + L at the d = 1 host, P = L + 16 and P = L - 2");
   std::vector<HostPlan> shorter = {plan[0]};
   configure_plan(h, scan, shorter, -16);
   scan.add_patterns(1, 0.05, 0.0);
-  configure_plan(h, scan, shorter, -34);
+  scan.send_stream(0);
+  configure_plan(h, scan, shorter, -34, false);
   scan.add_patterns(1, 0.05, 0.0);
   scan.send_stream(0);
-  if (!scan.finish(300000)) return;
+  if (!finish(h, scan)) return;
 
   h.info("logic BIST run on the compressed hosts, then compressed patterns");
   configure_plan(h, scan, plan, 0);
@@ -148,7 +157,7 @@ CPN_TEST(compress_model_smoke) {
   scan.send_stream(0);
   h.sender().queue(control(3));
   h.sender().queue(control(1));
-  scan.finish(300000);
+  finish(h, scan);
 
   h.check(compressed_logs > 0, "no FAIL_LOG from the compressed patterns");
   h.info("%lu shifts, %lu capture windows, %lu failing shifts and %lu FAIL_LOG packets checked",
