@@ -27,5 +27,6 @@ test-compress-model:
 	  echo $$? > $(COMPRESS_MODEL_BUILD)/status; } 2>&1 | tee $(COMPRESS_MODEL_LOG)
 	@test "$$(cat $(COMPRESS_MODEL_BUILD)/status)" = 0
 
-# Top-level smoke of the default ground configuration
-TOP_TESTS_CFG0 += compress_model_smoke:1
+# Top-level tests of the default ground and flight configurations
+TOP_TESTS_CFG0 += compress_model_smoke:1 compress_model_random:1
+TOP_TESTS_CFG8 += compress_model_random:2

@@ -164,3 +164,117 @@ CPN_TEST(compress_model_smoke) {
          static_cast<unsigned long>(h.scan().shifts_seen()), static_cast<unsigned long>(h.scan().windows_seen()),
          static_cast<unsigned long>(h.scan().failing_shifts()), static_cast<unsigned long>(h.scan().fail_logs_seen()));
 }
+
+// Random sets of compressed and uncompressed hosts: w past the core's channels, slots past
+// the frame, patterns shorter than I + L, random packet cuts, a pattern aborted by an owner
+// change, rst_n in the middle of a pattern and a logic BIST run
+CPN_TEST(compress_model_random) {
+  ScanSession scan(h);
+  const int nodes = h.cfg().num_nodes;
+  const int channels = h.cfg().channels;
+
+  // Draw one set of hosts and configure it, with chains up to each host's L
+  auto draw_set = [&](bool set_chains) {
+    std::vector<std::pair<int, NodeConfig>> records;
+    int offset = static_cast<int>(h.random(4));
+    int frames = 1;
+    for (int k = 0; k < nodes; ++k) {
+      if (!h.chance(0.8)) continue;
+      NodeConfig record = ScanSession::node(h.chance(0.1) ? channels + 1 + static_cast<int>(h.random(4))
+                                                          : 1 + static_cast<int>(h.random(channels)),
+                                            offset, 1 + static_cast<int>(h.random(16)),
+                                            1 + static_cast<int>(h.random(16)), h.chance(0.8),
+                                            static_cast<uint32_t>(h.random(1ull << 32)));
+      record.compressed = h.chance(0.6);
+      record.inputs = 1 << h.random(4);
+      offset += record.slot_bits() + static_cast<int>(h.random(3));
+      frames = std::max(frames, record.warmup() + record.length);
+      records.push_back({k, record});
+      for (int c = 0; set_chains && c < channels; ++c)
+        scan.set_chain(k, c, 1 + static_cast<int>(h.random(record.length)));
+    }
+    if (records.empty()) {
+      NodeConfig record = ScanSession::node(channels, 0, 4, 1, true);
+      record.compressed = true;
+      record.inputs = 8;
+      offset = record.slot_bits();
+      frames = record.warmup() + record.length;
+      records.push_back({0, record});
+    }
+    int frame_bits = offset;
+    if (h.chance(0.15)) frame_bits = std::max(1, offset - 1 - static_cast<int>(h.random(8)));
+    if (h.chance(0.2)) frames = 1 + static_cast<int>(h.random(frames));
+    else frames += static_cast<int>(h.random(3));
+    std::string text;
+    for (const auto& [k, record] : records) {
+      char item[80];
+      std::snprintf(item, sizeof item, " %d:%s d %d w %d L %d", k, record.compressed ? "c" : "u", record.inputs,
+                    record.channels, record.length);
+      text += item;
+    }
+    h.info("P = %d, F = %d, hosts%s", frames, frame_bits, text.c_str());
+    scan.configure(frames, frame_bits, records, true, h.chance(0.5));
+  };
+
+  for (int set = 0; set < 12; ++set) {
+    draw_set(true);
+    scan.add_patterns(1 + static_cast<int>(h.random(3)), 0.03, 0.2);
+    scan.send_stream(0, TxPacket(), nullptr, 40);
+    if (set % 4 == 3) h.sender().queue(control(3));
+    if (!finish(h, scan)) return;
+  }
+
+  // The dispatcher takes an owner change between packets, so each change waits until the
+  // packet before it has gone, or the two changes would cancel
+  h.info("a pattern cut by an owner change and back, then whole ones");
+  draw_set(true);
+  scan.add_patterns(1, 0.03, 0.2);
+  std::vector<uint32_t> words = scan.stream;
+  const size_t cut = words.size() > 1 ? 1 + h.random(words.size() - 1) : 1;
+  h.info("%zu of %zu words sent before the abort", cut, words.size());
+  scan.stream.assign(words.begin(), words.begin() + cut);
+  scan.send_stream();
+  h.sender().flush(100000);
+  h.cycles(200 + cut);
+  h.reg_write(REG_CTRL, ctrl_value(false, 16, false, true));
+  h.cycles(100);
+  h.reg_write(REG_CTRL, ctrl_value(false, 16, false, false));
+  scan.sync_cores();
+  scan.stream.clear();
+  scan.add_patterns(2, 0.03, 0.2);
+  scan.send_stream(0);
+  if (!finish(h, scan)) return;
+
+  h.info("rst_n in the middle of a pattern, then a new set");
+  draw_set(true);
+  scan.add_patterns(2, 0.03, 0.2);
+  words = scan.stream;
+  scan.stream.assign(words.begin(), words.begin() + std::max<size_t>(1, words.size() * 3 / 4));
+  scan.send_stream();
+  h.sender().flush(100000);
+  h.cycles(h.random(40));
+  h.set_rst_n(false);
+  h.cycles(3);
+  h.sender().restart(0);
+  scan.resync();
+  h.set_rst_n(true);
+  h.cycles(40);
+  draw_set(false);
+  scan.add_patterns(2, 0.03, 0.2);
+  scan.send_stream(0);
+  if (!finish(h, scan)) return;
+
+  h.info("logic BIST run on every active host, then compressed patterns");
+  std::vector<int> hosts;
+  for (int k = 0; k < nodes; ++k)
+    if (h.scan().config().node[k].active) hosts.push_back(k);
+  run_lbist(h, lbist_request(h, 2, hosts), 80000);
+  scan.sync_cores();
+  scan.add_patterns(2, 0.03, 0.2);
+  scan.send_stream(0);
+  h.sender().queue(control(3));
+  finish(h, scan);
+  h.info("%lu shifts, %lu capture windows, %lu failing shifts and %lu FAIL_LOG packets checked",
+         static_cast<unsigned long>(h.scan().shifts_seen()), static_cast<unsigned long>(h.scan().windows_seen()),
+         static_cast<unsigned long>(h.scan().failing_shifts()), static_cast<unsigned long>(h.scan().fail_logs_seen()));
+}
