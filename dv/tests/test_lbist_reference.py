@@ -508,28 +508,32 @@ def check_compress_cubes(binary, rng, count):
         inputs = rng.choice((1, 2, 4, 8))
         # Solving by unit expansion costs one expansion per input bit, so the
         # cubes whose consistency is judged here are short
-        solvable = index % 3 != 0
-        length = log_uniform(rng, 1, 300) if solvable else rng.randint(1, 24)
+        solvable = index % 4 != 0
+        length = log_uniform(rng, 1, 300) if solvable else rng.randint(1, 12)
         channels = rng.randint(1, 32)
         cares = draw_cube(rng, inputs, length, channels, solvable)
-        if index % 17 == 0 and cares:
+        # A bit cared both ways has no solution
+        contradiction = index % 17 == 0 and bool(cares)
+        if contradiction:
             shift, channel, value = rng.choice(cares)
             cares.append((shift, channel, value ^ 1))
-            solvable = False
-        cases.append((inputs, length, cares, solvable))
+        cases.append((inputs, length, cares, solvable, contradiction))
     commands = [f"cencode {inputs} {length} {rng.getrandbits(32)} "
                 + (",".join(f"{s}:{c}:{v}" for s, c, v in cares) or "-")
-                for inputs, length, cares, _ in cases]
+                for inputs, length, cares, _, _ in cases]
     solved = refused = 0
-    for (inputs, length, cares, solvable), reply in zip(cases, driver(binary, commands)):
+    for (inputs, length, cares, solvable, contradiction), reply in zip(cases, driver(binary, commands)):
         what = f"d {inputs} L {length} {len(cares)} care bits"
         fields = reply.split()
         if fields[:2] == ["cencode", "none"]:
             refused += 1
-            truth = True if solvable else ref.consistent(*zip(*[(form, v) for form, (_, _, v) in zip(
-                ref.care_forms(inputs, length, cares), cares)])) if cares else True
+            if contradiction:
+                continue
+            truth = solvable or not cares or ref.consistent(
+                ref.care_forms(inputs, length, cares), [value for _, _, value in cares])
             check.expect(not truth, f"{what}: reported inconsistent, but it has a solution")
             continue
+        check.expect(not contradiction, f"{what}: a bit cared both ways was solved")
         frames = [int(word, 16) for word in fields[1:]]
         check.expect(len(frames) == ref.warmup_frames(inputs) + length and
                      all(word < 1 << inputs for word in frames),
@@ -972,7 +976,7 @@ def main():
         ("bench", lambda rng: check_bench(args.driver, rng, 150)),
         ("packets", lambda rng: check_packets(args.driver, rng, 400)),
         ("compress_words", lambda rng: check_compress_words(args.driver, rng)),
-        ("compress_cubes", lambda rng: check_compress_cubes(args.driver, rng, 200)),
+        ("compress_cubes", lambda rng: check_compress_cubes(args.driver, rng, 300)),
         ("compress_generator", lambda rng: check_compress_generator(args.driver, rng, 150)),
         ("compress_bench", lambda rng: check_compress_bench(args.driver, rng, 200)),
     )
