@@ -1,4 +1,4 @@
-// Test compression at the top: care bits, mixed patterns, edges and the compactor
+// Test compression tests at the top
 
 #include <algorithm>
 

@@ -1,4 +1,4 @@
-// Test compression at the top: aborts, resets, upsets, logic BIST and network sizes
+// Compressed hosts under aborts, resets, upsets, logic BIST and network sizes
 
 #include <algorithm>
 
