@@ -1213,7 +1213,10 @@ frames, which load the decompressor and pulse neither ``scan_shift`` nor
 ``P - L_k + j`` is shift j, for j = 0 to L_k - 1, exactly as for an
 uncompressed host, so shift indices count shift frames only and frames
 ``P - L_k - I_k`` to ``P - L_k - 1`` are the warm-up frames. A pattern that
-holds a compressed host must therefore have P of at least I_k + L_k.
+holds a compressed host must therefore have P of at least I_k + L_k. Because
+P is at most 65,536, a compressed host gets its whole warm-up only with L_k of
+at most 65,536 - I_k. A longer chain is still loaded (Errors and other
+modes), but not from every state.
 
 Decompressor
 ^^^^^^^^^^^^

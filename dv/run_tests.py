@@ -26,7 +26,7 @@ import threading
 import time
 
 CASE_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
-FIGURE_LINE = re.compile(r"^(Stream efficiency|RS detection|BIRA coverage|Boot load|Scrub pass)")
+FIGURE_LINE = re.compile(r"^(Stream efficiency|Chain bits per port bit|RS detection|BIRA coverage|Boot load|Scrub pass)")
 
 
 class JobServer:
