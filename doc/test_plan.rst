@@ -750,41 +750,41 @@ compare and compacted log entries, and the changes between modes
      - Test
    * - ``cp_compress_used_frame_d1``
      - A used frame of a host with one decompressor input
-     - ``test_top_compress`` (cfg0)
+     - ``compress_care_bits`` (cfg0)
    * - ``cp_compress_used_frame_d2``
      - A used frame of a host with two decompressor inputs
-     - ``test_top_compress`` (cfg0)
+     - ``compress_care_bits`` (cfg0)
    * - ``cp_compress_used_frame_d4``
      - A used frame of a host with four decompressor inputs
-     - ``test_top_compress`` (cfg0)
+     - ``compress_care_bits`` (cfg0)
    * - ``cp_compress_used_frame_d8``
      - A used frame of a host with eight decompressor inputs
-     - ``test_top_compress`` (cfg0)
+     - ``compress_care_bits`` (cfg0)
    * - ``cp_compress_warmup_frame``
      - A warm-up frame, which steps the decompressor and makes no shift
-     - ``test_top_compress`` (cfg0)
+     - ``compress_care_bits`` (cfg0)
    * - ``cp_compress_shift``
      - A shift of a compressed host
-     - ``test_top_compress`` (cfg0)
+     - ``compress_care_bits`` (cfg0)
    * - ``cp_compress_masked_output``
      - A compressed compare with a mask bit of zero on an output
-     - ``test_top_compress`` (cfg0)
+     - ``compress_x_masking`` (cfg0)
    * - ``cp_compress_log_compacted``
      - A compacted entry written to a host log
-     - ``test_top_compress`` (cfg0)
+     - ``compress_x_masking`` (cfg0)
    * - ``cp_compress_log_several_channels``
      - A compacted entry with every output compared, several outputs failing
        and an XOR that matches no row of the compactor table
-     - ``test_top_compress`` (cfg0)
+     - ``compress_x_masking`` (cfg0)
    * - ``cp_compress_mode_switch``
      - A host that takes a pattern in the other mode than its previous one
-     - ``test_top_compress`` (cfg0)
+     - ``compress_mixed_sets`` (cfg0)
    * - ``cp_compress_short_pattern``
      - A compressed host whose I_k + L_k is greater than P
-     - ``test_top_compress`` (cfg0)
+     - ``compress_config_error`` (cfg0)
    * - ``cp_compress_lbist_start``
      - A logic BIST run starts on a host configured compressed
-     - ``test_top_compress`` (cfg0)
+     - ``compress_lbist`` (cfg0)
 
 Cases without a cover point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
