@@ -42,3 +42,9 @@ MUTANT_CASE_test-soft-repair := {test} SOFT_ONLY={case}
 MUTANT_CASE_test-top-cfg0 := top-sim-list TOP_RUN_CFG=0 TOP_RUN_TESTS={case} \
   TOP_RUN_LOG=build/logs/mutant-case.log
 MUTANT_CASE_RUNS = $(foreach target,$(MUTANT_CASE_TARGETS),--case-run "$(target)=$(MUTANT_CASE_$(target))")
+
+# Check that the line of every row of the table still holds its old text, without
+# building anything. make mutants checks the rows it runs in the same way, so a row
+# left on a moved line fails the run.
+mutants-check:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --check

@@ -21,6 +21,13 @@ generated C++ that its mutant changed.
 
 A row whose removed column gives a reason (its line is gone or it does not
 build) stays in the table but is not run.
+
+Every other row must name the line it was drawn on, and that line must still
+hold the row's old text. A row whose line no longer does fails and is not
+run, because an edit above it has moved its line, and where the text stands
+more than once the runner cannot tell which line the row was drawn on. Its
+message names the lines that hold the text now, and the summary lists every
+such row. With --check, only the lines of every row of the table are checked.
 """
 
 import argparse
@@ -75,19 +82,36 @@ def copy_tree(destination, reuse=()):
             shutil.copy2(path, target)
 
 
+def line_fault(row):
+    """Why the row's line does not hold its old text, or None when it does"""
+    path = row["file"]
+    try:
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+    except OSError as error:
+        return f"cannot read {path}: {error.strerror}"
+    try:
+        number = int(row["line"])
+    except ValueError:
+        return f"its line column '{row['line']}' is not a line number"
+    if 1 <= number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return None
+    found = [str(index + 1) for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        where = "the text is gone from the file, so give the row a removed reason"
+    elif len(found) == 1:
+        where = f"the text stands at line {found[0]}"
+    else:
+        where = (f"the text stands at lines {', '.join(found)}, so find the one the row "
+                 "was drawn on in the history of the file")
+    return f"{path}:{row['line']} no longer holds its text; {where}"
+
+
 def apply_row(row, lines):
-    """Apply the row's fault to the file's lines; return the line index, or None if gone"""
+    """Apply the row's fault to its line of the file's lines"""
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that edits above it have moved: the nearest line of the same text
-        matches = sorted((abs(i - index), i) for i, text in enumerate(lines)
-                         if text.strip() == row["old"])
-        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
-            return None
-        index = matches[0][1]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
-    return index
 
 
 def judge_line(line, state, known=frozenset()):
@@ -261,9 +285,7 @@ def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_ru
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    if apply_row(row, lines) is None:
-        shutil.rmtree(work, ignore_errors=True)
-        return row, "line-gone", "", 0.0, 0.0, ""
+    apply_row(row, lines)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(work, "mutant.log")
@@ -306,6 +328,38 @@ def row_order(rows, heavy):
     return sorted(rows, key=lambda row: rank.get(row["test"].split()[0], len(rank)))
 
 
+def line_faults(rows):
+    """Print a failing line for every row whose line does not hold its text; return them"""
+    faults = []
+    for row in rows:
+        fault = line_fault(row)
+        if fault:
+            faults.append((row["id"], fault))
+            print(f"FAIL mutant-{row['id']} line moved: {fault}", flush=True)
+    return faults
+
+
+def list_faults(faults, table):
+    for row_id, fault in faults:
+        print(f"Line moved: {row_id} {fault}")
+    if faults:
+        print(f"Give each of these rows the line it was drawn on in {table}")
+
+
+def check_table(rows, table):
+    """Check the line of every row of the table that is not removed"""
+    rows = [row for row in rows if not (row.get("removed") or "").strip()]
+    print(f"Checking the lines of {len(rows)} mutant rows", flush=True)
+    if not rows:
+        print("No mutant rows to check")
+        print("0 passed, 1 failed")
+        return 1
+    faults = line_faults(rows)
+    list_faults(faults, table)
+    print(f"{len(rows) - len(faults)} passed, {len(faults)} failed")
+    return 1 if faults else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -321,15 +375,23 @@ def main():
     parser.add_argument("--case-run", action="append", default=[],
                         help="TARGET=WORDS: make words that run one case of a test target, "
                         "with {test} for the row's test and {case} for its case")
+    parser.add_argument("--check", action="store_true",
+                        help="check the line of every row of the table and run nothing")
     parser.add_argument("make_args", nargs="*", help="make variables given to every row")
     args = parser.parse_args()
 
     units = set(args.units.split())
     wanted = set(args.rows.split())
     with open(args.table) as handle:
-        rows = [row for row in csv.DictReader(handle) if row["unit"] in units]
+        table = list(csv.DictReader(handle))
+    if args.check:
+        return check_table(table, args.table)
+    rows = [row for row in table if row["unit"] in units]
     if wanted:
         rows = [row for row in rows if row["id"] in wanted]
+    missing = sorted(wanted - {row["id"] for row in rows})
+    for row_id in missing:
+        print(f"FAIL mutant-{row_id} is no row of units {' '.join(sorted(units))}", flush=True)
     case_runs = {}
     for item in args.case_run:
         target, _, words = item.partition("=")
@@ -341,10 +403,15 @@ def main():
             print(f"Not run: mutant-{row['id']} removed from the run: {row['removed']}",
                   flush=True)
     rows = [row for row in rows if not (row.get("removed") or "").strip()]
-    if not rows:
+    if not rows and not missing:
         print("No mutant rows for the units given")
         print("0 passed, 1 failed")
         return 1
+
+    # Fail the rows whose line no longer holds their text, without running them
+    faults = line_faults(rows)
+    moved = {row_id for row_id, _ in faults}
+    rows = [row for row in rows if row["id"] not in moved]
 
     # Adopt the processes that a stopped row leaves behind, to reap them and count their time
     libc = ctypes.CDLL(None, use_errno=True)
@@ -395,6 +462,8 @@ def main():
         print(f"  {cpu:6.0f} CPU s {seconds:6.0f} s  {row_id} {test}")
     for line in fallbacks:
         print(f"Case did not kill: {line}")
+    list_faults(faults, args.table)
+    bad += len(faults) + len(missing)
     if waived > 2:
         print(f"FAIL mutant-waivers {waived} waived, at most two allowed")
         bad += 1
