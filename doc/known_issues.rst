@@ -29,21 +29,24 @@ it.
 
    * - Figure
      - Best figure and reason
-   * - CI time
-     - CI asks for the whole ``.ci/run`` within 100 CPU minutes and within
-       60 minutes on 2 cores. Measured to its end from a clean clone on all
-       8 cores of the present machine, it took 29.7 minutes and 184.5 CPU
-       minutes (the README gives every stage). An earlier commit of this
-       release took 56.4 minutes and 102.6 CPU minutes on 2 cores and 130.8
-       CPU minutes on 8 on a faster machine, where the same lint ran in 25 s
-       against 44 s here. The 2-core time of the last commit was not
-       measured to its end. The CPU figure is missed. The largest shares are
-       the top-level tests (the logic BIST probes added about 10 CPU
-       minutes), the Verilator builds of the top-level and unit testbenches,
-       the 512-macro tests in the simulator, and the mutant copies, of which
-       M11 alone, a 64-node scan network built at -O1, costs about 15 CPU
-       minutes. The requirements' aim of 10 minutes for lint, elab and test
-       is also missed, at 16.6 minutes on 8 cores.
+   * - CI CPU time
+     - CI asks for at most 100 CPU minutes. The whole ``.ci/run`` of commit
+       ``4fe2039`` took 184.5 CPU minutes and 29.7 minutes on 8 cores, from
+       a clean clone. The largest shares are the top-level tests, the
+       Verilator builds, the 512-macro tests in the simulator and the mutant
+       copies, of which M11 alone (a 64-node scan network built at -O1)
+       costs about 15 CPU minutes.
+   * - CI time on 2 cores
+     - CI asks for at most 60 minutes on 2 cores. The last 2-core run
+       measured to its end, of the earlier commit ``7d0289c``, took 56.4
+       minutes and 102.6 CPU minutes on a machine on which lint ran in 25 s,
+       against 44 s on the machine of the 8-core run. The final code of
+       release 1.1 was not measured on 2 cores to its end. Its one 2-core
+       run, beside a 6-core run on the other cores, was stopped after 60
+       minutes because the two runs slowed each other.
+   * - Time of lint, elab and test
+     - The requirements aim at 10 minutes. They took 16.6 minutes on 8
+       cores.
 
 Weaknesses
 ----------
