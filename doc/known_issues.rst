@@ -198,6 +198,27 @@ Weaknesses
        limit, so each part of those configurations now holds three job
        slots. A machine loaded by other work beside ``make test`` can still
        slow them past the limit, as seen at a load of 10 to 40.
+   * - Long chains of a compressed host
+     - P is at most 65,536, so a compressed host gets its whole warm-up
+       only with L_k of at most 65,536 - I_k. With a longer chain the
+       pattern is shorter than I_k + L_k, the register starts from zero with
+       fewer warm-up frames, and not every state at shift 0 can be reached
+       (Test compression in the specification). ``compress_wide_long``
+       loads chains of 65,536 bits this way and checks every cell.
+   * - Compression in the reference model
+     - The cube encoder of the model (``encode_cube``) solves cubes only
+       for patterns that hold all I_k + L_k frames of the host. The top-level
+       bench checks the values and order of every compressed shift and log
+       entry, but not the cycle of each shift, which the scan host
+       testbench checks. The Python reference of the decompressor and
+       compactor is a second reading of the same specification, so a
+       misreading shared by both would pass the cross-check.
+   * - Owner changes inside one packet in the harness
+     - The dispatcher takes a ``NET_OWNER`` change between packets, so two
+       register writes that change the owner and change it back while one
+       STREAM packet is being taken cancel in the design. The harness
+       aborts the pattern at each write, so tests wait for the packet
+       before they change the owner.
    * - Logic BIST records are not voted
      - The seed, MISR mask and expected signature that a host holds for a
        run are plain registers, as the specification's Logic BIST section
