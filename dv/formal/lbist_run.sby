@@ -13,14 +13,15 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-exec -expect-return 0 -- python3 strip_concurrent.py cpn_host_log.sv cpn_lbist.sv cpn_scan_host.sv
-read_slang --top lbist_run cpn_pkg.sv cpn_host_log.sv cpn_lbist.sv cpn_scan_host.sv lbist_run.sv
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv
+read_slang --top lbist_run cpn_pkg.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv lbist_run.sv
 prep -top lbist_run
 
 [files]
 dv/formal/strip_concurrent.py
 rtl/common/cpn_pkg.sv
 rtl/net/cpn_host_log.sv
+rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
 rtl/net/cpn_scan_host.sv
 dv/formal/lbist_run.sv

@@ -13,12 +13,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-exec -expect-return 0 -- python3 strip_concurrent.py cpn_lbist.sv
-read_slang --top lbist_signature cpn_pkg.sv cpn_lbist.sv lbist_signature.sv
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_prpg.sv cpn_lbist.sv
+read_slang --top lbist_signature cpn_pkg.sv cpn_prpg.sv cpn_lbist.sv lbist_signature.sv
 prep -top lbist_signature
 
 [files]
 dv/formal/strip_concurrent.py
 rtl/common/cpn_pkg.sv
+rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
 dv/formal/lbist_signature.sv

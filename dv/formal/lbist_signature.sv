@@ -66,7 +66,12 @@ module lbist_signature
   logic                                 hold;
   logic                                 shift_request;
   logic                                 capture_request;
+  logic                                 seed_valid;
+  logic              [      WORD_W-1:0] seed;
   logic              [MAX_CHANNELS-1:0] shift_data;
+  // verilator lint_off UNUSEDSIGNAL
+  logic              [MAX_CHANNELS-1:0] stream_bits;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                 fail;
   logic                                 busy;
   cpn_lbist_status_t                    status;
@@ -121,11 +126,29 @@ module lbist_signature
       .hold           (hold),
       .shift_request  (shift_request),
       .capture_request(capture_request),
-      .shift_data     (shift_data),
+      .seed_valid     (seed_valid),
+      .seed           (seed),
       .fail           (fail),
       .busy           (busy),
       .status         (status),
       .signature      (signature)
+  );
+
+  // Give the run the host's PRPG, with no stream stepping it
+  cpn_prpg #(
+      .INDEX(INDEX)
+  ) u_prpg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed_valid   (seed_valid),
+      .seed         (seed),
+      .run_step     (shift_request),
+      .stream_clear (1'b0),
+      .stream_step  (1'b0),
+      .stream_inputs('0),
+      .inputs_log2  ('0),
+      .run_bits     (shift_data),
+      .stream_bits  (stream_bits)
   );
 
   // Start in reset; rst_n may fall again at any cycle

@@ -61,18 +61,19 @@ module merger_order
         .CFG  (CFG),
         .INDEX(h)
     ) u_log (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .clear_valid  (clearing),
-        .clear_bank   (bank),
-        .write_valid  (write_valid[h] && logging),
-        .write_bank   (bank),
-        .write_index  (SHIFT_W'(taken[bank][h])),
-        .write_channel(5'(h)),
-        .write_xor    (MAX_CHANNELS'({bank, 1'(h)})),
-        .read_req     (log_req[h]),
-        .read_word    (log_word[h]),
-        .count        (host_count[h])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .clear_valid    (clearing),
+        .clear_bank     (bank),
+        .write_valid    (write_valid[h] && logging),
+        .write_bank     (bank),
+        .write_index    (SHIFT_W'(taken[bank][h])),
+        .write_channel  (5'(h)),
+        .write_xor      (MAX_CHANNELS'({bank, 1'(h)})),
+        .write_compacted(1'b0),
+        .read_req       (log_req[h]),
+        .read_word      (log_word[h]),
+        .count          (host_count[h])
     );
   end
 
