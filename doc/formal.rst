@@ -462,8 +462,9 @@ capture and abort markers, no CONFIG from the first record of a command until
 the host's busy flag falls, and no LBIST word during a run. Streaming words
 may come in any other cycle, so the proof also shows that they do not reach
 the ports during a run. ``lbist_signature`` checks the PRPG, phase shifter
-and MISR against reference registers written in the harness from the
-specification's polynomials and tap table, on the sequence that
+and MISR against reference registers in the harness, which take the
+specification's polynomials and tap table from the testbench package
+``dv/tb/tb_prpg_pkg.sv``, on the sequence that
 ``cpn_lbist`` itself requests, which ``lbist_run`` proves. The compare is
 proved in three parts that the solver closes quickly: a run that no abort
 reached ends with exactly one of a pass and a fail pulse, a pass keeps a

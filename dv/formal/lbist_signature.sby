@@ -14,12 +14,13 @@ cover: smtbmc yices
 
 [script]
 exec -expect-return 0 -- python3 strip_concurrent.py cpn_prpg.sv cpn_lbist.sv
-read_slang --top lbist_signature cpn_pkg.sv cpn_prpg.sv cpn_lbist.sv lbist_signature.sv
+read_slang --top lbist_signature cpn_pkg.sv tb_prpg_pkg.sv cpn_prpg.sv cpn_lbist.sv lbist_signature.sv
 prep -top lbist_signature
 
 [files]
 dv/formal/strip_concurrent.py
 rtl/common/cpn_pkg.sv
+dv/tb/tb_prpg_pkg.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
 dv/formal/lbist_signature.sv

@@ -17,44 +17,6 @@ module lbist_signature
   localparam int unsigned MAX_WINDOW = 4;
   localparam int unsigned MAX_PATTERNS = 3;
 
-  // Polynomials and phase shifter taps as the specification gives them
-  localparam logic [31:0] PRPG_POLY = 32'h0040_0007;
-  localparam logic [31:0] MISR_POLY = 32'h0000_00AF;
-  localparam logic [31:0] TAPS[32] = '{
-      32'h0002_0009,
-      32'h4000_0102,
-      32'h0000_2804,
-      32'h0104_0008,
-      32'h0080_0030,
-      32'h1004_0020,
-      32'h8000_0042,
-      32'h0000_10C0,
-      32'h0200_0900,
-      32'h0001_0240,
-      32'h0028_0400,
-      32'h0400_0801,
-      32'h8000_3000,
-      32'h0400_2010,
-      32'h0000_4280,
-      32'h0010_C000,
-      32'h0009_0002,
-      32'h0102_4000,
-      32'h2804_0000,
-      32'h0008_0104,
-      32'h0030_0080,
-      32'h0020_1004,
-      32'h0042_8000,
-      32'h10C0_0000,
-      32'h0900_0200,
-      32'h0240_0001,
-      32'h0400_0028,
-      32'h0801_0400,
-      32'h3000_8000,
-      32'h2010_0400,
-      32'h4280_0000,
-      32'hC000_0010
-  };
-
   typedef enum logic [1:0] {
     RECORD_NONE,
     RECORD_SEED,
@@ -268,11 +230,11 @@ module lbist_signature
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) prpg <= '0;
     else if (took_seed) prpg <= word.word_lo;
-    else if (shift_request) prpg <= {prpg[WORD_W-2:0], 1'b0} ^ (prpg[WORD_W-1] ? PRPG_POLY : '0);
+    else if (shift_request) prpg <= tb_prpg_pkg::prpg_step(prpg);
   end
 
   for (genvar c = 0; c < MAX_CHANNELS; c++) begin : g_phase_bits
-    assign phase_bits[c] = ^(prpg & TAPS[c]);
+    assign phase_bits[c] = tb_prpg_pkg::phase_bit(prpg, 5'(c));
   end
 
   // Compact the scan-out sampled at the end of each port shift cycle, two
@@ -285,8 +247,7 @@ module lbist_signature
       sample <= {sample[0], shift_request && !first_phase && in_run};
       if (run_starts || (abort && record_state == RECORD_ARMED)) misr <= '0;
       else if (sample[1])
-        misr <= {misr[WORD_W-2:0], 1'b0} ^ (misr[WORD_W-1] ? MISR_POLY : '0) ^
-            (WORD_W'(scan_sample) & mask);
+        misr <= tb_prpg_pkg::misr_step(misr, WORD_W'(scan_sample) & mask);
     end
   end
 
