@@ -52,6 +52,11 @@ module scan_capture_host
   logic                                    run_ended;
   logic                                    run_cut;
   logic                                    busy_q;
+  logic                                    compressed_shift;
+  logic                                    warmed;
+  logic                                    short_pattern;
+  logic                                    short_open;
+  logic                                    short_shift;
 
   cpn_node #(
       .INDEX(INDEX)
@@ -119,9 +124,18 @@ module scan_capture_host
     if (rst_n) assert (!(scan_shift && scan_capture));
   end
 
+  // Mark compressed shifts, warm-up frames since the last window, and a
+  // pattern whose first frame is already a used frame (I + L > P)
+  assign short_pattern = u_host.is_data && u_host.word.first && cfg.compressed &&
+      !u_host.use_base[SHIFT_W+1] && u_host.use_base != '0;
+
   // Record what the run reached, for the cover task
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      compressed_shift <= 1'b0;
+      warmed <= 1'b0;
+      short_open <= 1'b0;
+      short_shift <= 1'b0;
       shifted <= 1'b0;
       captured <= 1'b0;
       capture_q <= 1'b0;
@@ -133,6 +147,13 @@ module scan_capture_host
       run_cut <= 1'b0;
       busy_q <= 1'b0;
     end else begin
+      compressed_shift <= u_host.a_shift && u_host.a_compressed;
+      if (scan_capture) warmed <= 1'b0;
+      else if (u_host.a_warmup) warmed <= 1'b1;
+      if (short_pattern) short_open <= 1'b1;
+      else if (scan_capture) short_open <= 1'b0;
+      if (short_open && scan_shift) short_shift <= 1'b1;
+      else if (scan_capture) short_shift <= 1'b0;
       busy_q <= lbist_busy;
       if (lbist_busy && scan_capture) run_captured <= 1'b1;
       if (busy_q && !lbist_busy && run_captured) run_ended <= 1'b1;
@@ -165,6 +186,13 @@ module scan_capture_host
       cover (run_ended && !lbist_busy && scan_shift);
       cover (run_ended && !lbist_busy && scan_capture);
       cover (run_cut && !lbist_busy);
+      for (int d = 0; d < 4; d++) begin
+        cover (scan_shift && compressed_shift && warmed && cfg.inputs_log2 == 2'(d) &&
+               since_window <= 4'd6);
+      end
+      cover (short_shift && scan_capture && !capture_q && cfg.compressed);
+      cover (warmed && captured && scan_capture && !capture_q);
+      cover (lbist_busy && scan_shift && cfg.compressed);
     end
   end
 
