@@ -14,3 +14,6 @@ formal: | $(LOGS)
 # Top-level tests that exercise the concurrent versions of the proved
 # properties in the simulator, in the ground and flight builds
 TOP_TESTS_SIM += scan_config_r5:1:0 scan_config_r5:1:8 pkt_crc_fail:1:0 pkt_crc_fail:1:8
+
+# Compressed hosts of both builds, for the decompressor steps in dv/tb/bind/compress_props.sv
+TOP_TESTS_SIM += compress_care_bits:1:0 compress_flight_stream:1:8

@@ -3,17 +3,17 @@
 module scan_decompress
   import cpn_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             pkt_eop,
-    input logic          [      WORD_W-1:0] pkt_word,
-    input logic          [MAX_CHANNELS-1:0] scan_out,
-    input logic          [             2:0] frames_minus1,
-    input logic          [             3:0] frame_bits,
-    input logic          [             3:0] offset,
-    input logic                             length_minus1,
-    input logic                             channels_minus1,
-    input logic          [             1:0] inputs_log2
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    pkt_eop,
+    input logic [      WORD_W-1:0] pkt_word,
+    input logic [MAX_CHANNELS-1:0] scan_out,
+    input logic [             2:0] frames_minus1,
+    input logic [             3:0] frame_bits,
+    input logic [             3:0] offset,
+    input logic                    length_minus1,
+    input logic                    channels_minus1,
+    input logic [             1:0] inputs_log2
 );
 
   // One node on an 8-bit bus, two channels, one log entry
@@ -37,85 +37,85 @@ module scan_decompress
   localparam int unsigned PATTERN_WORDS = PATTERN_BITS / WORD_W;
 
   // Network
-  logic                                 pkt_valid;
-  logic                                 pkt_ready;
-  cpn_pkt_beat_t                        pkt;
-  logic              [   PATTERN_W-1:0] logs_done;
-  logic                                 net_partial;
-  logic                                 net_any_active;
-  logic                                 net_drained;
-  logic                                 net_lbist_run;
-  logic                                 lbist_refuse;
-  logic                                 done_valid;
-  logic              [   MAX_NODES-1:0] done_map;
-  cpn_net_bus_t                         root_bus;
-  cpn_net_bus_t                         host_bus;
-  cpn_node_cfg_t                        cfg;
-  logic                                 cfg_disagree;
-  logic                                 sticky_fail;
-  logic              [MAX_CHANNELS-1:0] scan_in;
-  logic                                 scan_shift;
-  logic                                 scan_capture;
-  logic              [MAX_CHANNELS-1:0] scan_ce;
-  logic              [      WORD_W-1:0] log_word;
-  logic              [             1:0][4:0] log_count;
-  logic                                 lbist_busy;
+  logic                                    pkt_valid;
+  logic                                    pkt_ready;
+  cpn_pkt_beat_t                           pkt;
+  logic            [   PATTERN_W-1:0]      logs_done;
+  logic                                    net_partial;
+  logic                                    net_any_active;
+  logic                                    net_drained;
+  logic                                    net_lbist_run;
+  logic                                    lbist_refuse;
+  logic                                    done_valid;
+  logic            [   MAX_NODES-1:0]      done_map;
+  cpn_net_bus_t                            root_bus;
+  cpn_net_bus_t                            host_bus;
+  cpn_node_cfg_t                           cfg;
+  logic                                    cfg_disagree;
+  logic                                    sticky_fail;
+  logic            [MAX_CHANNELS-1:0]      scan_in;
+  logic                                    scan_shift;
+  logic                                    scan_capture;
+  logic            [MAX_CHANNELS-1:0]      scan_ce;
+  logic            [      WORD_W-1:0]      log_word;
+  logic            [             1:0][4:0] log_count;
+  logic                                    lbist_busy;
 
   // Stimulus
-  logic                                 started = 1'b0;
-  logic              [            14:0] choice;
-  logic              [            14:0] choice_q;
-  logic              [             3:0] frames;
-  logic              [             4:0] frame_width;
-  logic              [             3:0] inputs;
-  logic              [             5:0] warmup;
-  logic              [             1:0] length;
-  logic              [MAX_CHANNELS-1:0] used_channels;
-  logic                                 config_sent;
-  logic              [             2:0] config_word;
-  logic                                 in_packet;
-  logic                                 stalled;
-  logic                                 held_eop;
-  logic              [      WORD_W-1:0] held_word;
-  logic              [             6:0] pattern_length;
-  logic              [             1:0] word_count;
-  logic              [             1:0] word_in_pattern;
-  logic              [             1:0] pattern_sent;
-  logic              [PATTERN_BITS-1:0] sent_bits      [2];
+  logic                                    started = 1'b0;
+  logic            [            14:0]      choice;
+  logic            [            14:0]      choice_q;
+  logic            [             3:0]      frames;
+  logic            [             4:0]      frame_width;
+  logic            [             3:0]      inputs;
+  logic            [             5:0]      warmup;
+  logic            [             1:0]      length;
+  logic            [MAX_CHANNELS-1:0]      used_channels;
+  logic                                    config_sent;
+  logic            [             2:0]      config_word;
+  logic                                    in_packet;
+  logic                                    stalled;
+  logic                                    held_eop;
+  logic            [      WORD_W-1:0]      held_word;
+  logic            [             6:0]      pattern_length;
+  logic            [             1:0]      word_count;
+  logic            [             1:0]      word_in_pattern;
+  logic            [             1:0]      pattern_sent;
+  logic            [PATTERN_BITS-1:0]      sent_bits       [2];
 
   // Frames at the host
-  cpn_net_marker_t                      marker;
-  logic              [             1:0] host_pattern;
-  logic              [             3:0] host_word;
-  logic                                 word_done;
-  logic                                 frame_done;
-  logic              [             2:0] frame;
-  logic              [             6:0] slot_start;
-  logic                                 used;
-  logic                                 warmup_frame;
-  logic                                 first_used;
-  logic              [             7:0] frame_inputs;
+  cpn_net_marker_t                         marker;
+  logic            [             1:0]      host_pattern;
+  logic            [             3:0]      host_word;
+  logic                                    word_done;
+  logic                                    frame_done;
+  logic            [             2:0]      frame;
+  logic            [             6:0]      slot_start;
+  logic                                    used;
+  logic                                    warmup_frame;
+  logic                                    first_used;
+  logic            [             7:0]      frame_inputs;
 
   // Expected step, two cycles after the word reaches the host
-  logic              [             1:0] step_due;
-  logic              [             1:0] warmup_due;
-  logic              [             1:0] shift_due;
-  logic              [             1:0] first_due;
-  logic              [             1:0] start_due;
-  logic              [             1:0] last_due;
-  logic              [             7:0] inputs_due     [2];
-  logic              [             1:0] pattern_due    [2];
-  logic              [      WORD_W-1:0] state;
-  logic              [      WORD_W-1:0] state_q;
-  logic              [MAX_CHANNELS-1:0] scan_in_q;
-  logic              [      WORD_W-1:0] step_base;
-  logic              [      WORD_W-1:0] expected;
-  logic              [MAX_CHANNELS-1:0] phase_bits;
+  logic            [             1:0]      step_due;
+  logic            [             1:0]      warmup_due;
+  logic            [             1:0]      shift_due;
+  logic            [             1:0]      first_due;
+  logic            [             1:0]      start_due;
+  logic            [             1:0]      last_due;
+  logic            [             7:0]      inputs_due      [2];
+  logic            [             1:0]      pattern_due     [2];
+  logic            [      WORD_W-1:0]      state;
+  logic            [      WORD_W-1:0]      state_q;
+  logic            [MAX_CHANNELS-1:0]      scan_in_q;
+  logic            [      WORD_W-1:0]      step_base;
+  logic            [      WORD_W-1:0]      expected;
+  logic            [MAX_CHANNELS-1:0]      phase_bits;
 
   // Cover bookkeeping
-  logic                                 loaded;
-  logic                                 carried;
-  logic                                 skipped;
+  logic                                    loaded;
+  logic                                    carried;
+  logic                                    skipped;
 
   // Root, node and host. The merger is left out, as in scan_delivery: with
   // compare off no host logs, so it is taken to finish every pattern at once.
@@ -180,15 +180,15 @@ module scan_decompress
   always_ff @(posedge clk) started <= 1'b1;
 
   always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // Hold the solver's configuration for the run: any d, chains of one or two
   // bits, one or two channels, any slot offset, compare off and windows of
   // one cycle. A slot past the frame end is allowed and never completes.
-  assign choice = {frames_minus1, frame_bits, offset, length_minus1, channels_minus1,
-                   inputs_log2};
+  assign choice = {frames_minus1, frame_bits, offset, length_minus1, channels_minus1, inputs_log2};
 
   always_ff @(posedge clk) choice_q <= choice;
 
@@ -216,8 +216,7 @@ module scan_decompress
     pkt.desc.ptype = config_sent ? PKT_STREAM : PKT_CONFIG;
     pkt.desc.length = config_sent ? LEN_W'(1) : LEN_W'(CONFIG_WORDS);
     pkt.sop = !in_packet;
-    pkt.eop = config_sent ? (stalled ? held_eop : pkt_eop) :
-        (config_word == 3'(CONFIG_WORDS - 1));
+    pkt.eop = config_sent ? (stalled ? held_eop : pkt_eop) : (config_word == 3'(CONFIG_WORDS - 1));
     pkt.data = stalled ? held_word : pkt_word;
     if (!config_sent) begin
       case (config_word)
@@ -239,8 +238,8 @@ module scan_decompress
       held_eop <= 1'b0;
       held_word <= '0;
     end else begin
-      stalled <= pkt_valid && !pkt_ready;
-      held_eop <= pkt.eop;
+      stalled   <= pkt_valid && !pkt_ready;
+      held_eop  <= pkt.eop;
       held_word <= pkt.data;
       if (pkt_valid && pkt_ready) begin
         in_packet <= !pkt.eop;
@@ -254,7 +253,7 @@ module scan_decompress
 
   // Offer a word in every cycle, but start a STREAM only once the node is
   // active, as the dispatcher does
-  assign pkt_valid = !config_sent || in_packet || net_any_active;
+  assign pkt_valid  = !config_sent || in_packet || net_any_active;
 
   // Keep the bits of the first two patterns as sent, pattern bit f F + i
   // being frame bit i of frame f
@@ -320,8 +319,7 @@ module scan_decompress
     first_used = 7'(frame) + 7'(warmup) + 7'(length) == 7'(frames) ||
         (frame == '0 && 7'(warmup) + 7'(length) > 7'(frames));
     for (int i = 0; i < 8; i++) begin
-      frame_inputs[i] = (4'(i) < inputs) &&
-          sent_bits[host_pattern[0]][6'(slot_start+7'(i))];
+      frame_inputs[i] = (4'(i) < inputs) && sent_bits[host_pattern[0]][6'(slot_start+7'(i))];
     end
   end
 
@@ -380,8 +378,9 @@ module scan_decompress
     if (rst_n && pattern_due[1] <= 2'd1) begin
       // Step once per used frame with its inputs, else keep the register, or
       // clear it at the pattern's first word
-      if (step_due[1]) assert (state == expected);
-      else assert (state == state_q || (start_due[1] && state == '0));
+      if (step_due[1])
+        assert (state == expected);
+        else assert (state == state_q || (start_due[1] && state == '0));
 
       // Shift only on shift frames, from the stepped register
       assert (scan_shift == shift_due[1]);
@@ -398,7 +397,7 @@ module scan_decompress
   // Record what the run reached, for the cover task
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loaded <= 1'b0;
+      loaded  <= 1'b0;
       carried <= 1'b0;
       skipped <= 1'b0;
     end else begin
