@@ -2,7 +2,9 @@
 
 module cpn_compress_props
   import tb_prpg_pkg::decompress_step;
+  import tb_prpg_pkg::phase_bit;
 #(
+    parameter int unsigned CHANNELS = 1,
     parameter int unsigned INDEX = 0
 ) (
     input logic        clk,
@@ -13,8 +15,14 @@ module cpn_compress_props
     input logic [ 1:0] inputs_log2,
     input logic        seed_valid,
     input logic        run_step,
-    input logic [31:0] state
+    input logic [31:0] state,
+    input logic        shift,
+    input logic        compressed,
+    input logic [ 5:0] width,
+    input logic [31:0] scan_in
 );
+
+  localparam logic [31:0] BUILD_MASK = 32'((64'd1 << CHANNELS) - 1);
 
   logic        fresh;
   logic [31:0] base;
@@ -23,6 +31,9 @@ module cpn_compress_props
   logic        start_q;
   logic [31:0] expected;
   logic [31:0] state_q;
+  logic        compressed_shift_q;
+  logic [31:0] used_q;
+  logic [31:0] phase_bits;
 
   // Track a pattern whose first used frame has not come yet
   always_ff @(posedge clk or negedge rst_n) begin
@@ -36,19 +47,27 @@ module cpn_compress_props
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q  <= 1'b0;
-      idle_q  <= 1'b0;
+      step_q <= 1'b0;
+      idle_q <= 1'b0;
       start_q <= 1'b0;
+      compressed_shift_q <= 1'b0;
     end else begin
-      step_q  <= used_frame;
-      idle_q  <= !used_frame && !seed_valid && !run_step;
+      step_q <= used_frame;
+      idle_q <= !used_frame && !seed_valid && !run_step;
       start_q <= pattern_start;
+      compressed_shift_q <= shift && compressed;
     end
   end
 
   always_ff @(posedge clk) begin
     expected <= decompress_step(base, frame_inputs, 32'(inputs_log2));
     state_q  <= state;
+    used_q   <= 32'((64'd1 << width) - 1) & BUILD_MASK;
+  end
+
+  // Take the channels of a compressed shift from the stepped register
+  for (genvar c = 0; c < 32; c++) begin : g_phase_bits
+    assign phase_bits[c] = phase_bit(state, 5'(c));
   end
 
   compress_inputs_injected :
@@ -61,13 +80,19 @@ module cpn_compress_props
       state == state_q || (start_q && state == '0))
   else $error("cpn_scan_host %0d: decompressor changed outside a used frame", INDEX);
 
+  compress_shift_channels :
+  assert property (@(posedge clk) disable iff (!rst_n) compressed_shift_q |->
+      scan_in == (phase_bits & used_q))
+  else $error("cpn_scan_host %0d: compressed shift differs from the phase shifter", INDEX);
+
   compress_step_nonzero :
   cover property (@(posedge clk) disable iff (!rst_n) step_q && !start_q && state_q != '0);
 
 endmodule
 
 bind cpn_scan_host cpn_compress_props #(
-    .INDEX(INDEX)
+    .CHANNELS(CFG.channels),
+    .INDEX   (INDEX)
 ) u_compress_props (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -77,5 +102,9 @@ bind cpn_scan_host cpn_compress_props #(
     .inputs_log2  (a_inputs_log2),
     .seed_valid   (seed_valid),
     .run_step     (run_shift),
-    .state        (u_prpg.state)
+    .state        (u_prpg.state),
+    .shift        (a_shift),
+    .compressed   (a_compressed),
+    .width        (a_width),
+    .scan_in      (scan_in)
 );
