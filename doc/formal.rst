@@ -60,6 +60,12 @@ configuration, the index of a tracked bit) is a harness input held by an
 assumption, because ``read_slang`` does not turn the ``anyconst`` attribute
 into a constant.
 
+A harness that needs the PRPG and MISR polynomials, the phase shifter taps
+or the compactor rows imports them from the testbench package
+``dv/tb/tb_prpg_pkg.sv``, which lists them as the specification gives them,
+and names the package in ``[files]``. The front end unrolls the loop of
+``decompress_step`` only for a constant d, so call it once for each d.
+
 Properties
 ----------
 
@@ -89,7 +95,7 @@ Scan network section.
        configuration assigns, a host shifts exactly L times a pattern, and
        drives and clocks no channel above w
      - ``scan_delivery``: ``cpn_net_root``, two ``cpn_node``, two
-       ``cpn_scan_host``
+       ``cpn_scan_host`` with their ``cpn_prpg``
      - 2 nodes, B = 8, w of 1 and 2, L of 1 and 2 either way round, P = 2,
        F of 8 to 12, any slot offsets, C = 1, first two patterns
      - 36 cycles (bmc)
@@ -114,13 +120,14 @@ Scan network section.
      - ``pkt_crc_fail`` (configurations 0 and 8), ``pkt_fault_mix``,
        ``rs_uncorrectable_r1`` (configuration 0)
    * - A scan host never shifts while its capture window is open, in
-       streaming and in logic BIST runs, across aborts, configuration
-       changes and resets, given the quiet bus below
+       streaming, compressed or not, and in logic BIST runs, across aborts,
+       configuration changes and resets, given the quiet bus below
      - ``scan_capture_host``: ``cpn_node``, ``cpn_scan_host``,
-       ``cpn_lbist``
+       ``cpn_prpg``, ``cpn_lbist``
      - host 1 of 2, B = 8, any bus words including logic BIST records,
-       start, cancel and abort markers, any configuration, reset at any
-       cycle
+       start, cancel and abort markers, any configuration (so compressed
+       hosts at every d, their warm-up frames and I + L above P), reset at
+       any cycle
      - unbounded
      - abc pdr
      - 2 s; cover 4 s
@@ -128,7 +135,9 @@ Scan network section.
      - ``dv/tb/bind/scan_host_props.sv``: ``scan_no_shift_in_capture``,
        ``scan_capture_length``, and the host's own assertion
      - ``scan_config_r5`` (configurations 0 and 8), ``scan_nodes``
-       (configuration 2), ``lbist_channels`` (configurations 1 and 2)
+       (configuration 2), ``lbist_channels`` (configurations 1 and 2),
+       ``compress_care_bits`` (configuration 0),
+       ``compress_flight_stream`` (configuration 8)
    * - The bus stays quiet at every node for C + K cycles after a capture
        marker and K after an abort marker, C being that node's window
      - ``scan_gap``: ``cpn_net_root``, two ``cpn_node``
@@ -373,8 +382,8 @@ specification's Logic BIST section.
        gives them. After an abort marker reaches the host in cycle t, no
        shift or capture comes from cycle t + 2 on, and the run drives
        nothing before its first shift or after its end
-     - ``lbist_run``: ``cpn_scan_host`` with its ``cpn_lbist`` and
-       ``cpn_host_log``
+     - ``lbist_run``: ``cpn_scan_host`` with its ``cpn_prpg``,
+       ``cpn_lbist`` and ``cpn_host_log``
      - host 1, B = 8, 2 channels, L and C of 1 to 4, N of 1 to 3, any
        configuration, streaming words, records, aborts and resets
      - unbounded
@@ -389,7 +398,7 @@ specification's Logic BIST section.
        scan-out of shift phases 1 to N under the record's mask, and a run
        that no abort reached ends with a pass on a matching signature and
        otherwise with one fail pulse, never marked aborted
-     - ``lbist_signature``: ``cpn_lbist``
+     - ``lbist_signature``: ``cpn_lbist`` and ``cpn_prpg``
      - host 1, all 32 channels, any seed, mask and expected signature, L and C
        of 1 to 4, N of 1 to 3, aborts and resets
      - unbounded
@@ -399,6 +408,83 @@ specification's Logic BIST section.
      - ``dv/tb/bind/lbist_props.sv``: ``lbist_run_scan_in``,
        ``lbist_result_read``, and the assertions of ``cpn_lbist``
      - ``lbist_basic`` (configurations 0 and 8)
+
+The row below covers test compression. In it, d is a host's number of
+decompressor inputs and I its warm-up frames, as in the specification's Test
+compression section. The row and the retimed jobs after it were timed one job at a time
+with ``make formal FORMAL_ONLY=JOB JOBS=2`` on the same machine, at a load of
+2 to 12 from other work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 16 12 8 10 6 16 10
+
+   * - Property
+     - Job and modules
+     - Size
+     - Depth
+     - Engine
+     - Run time
+     - Result
+     - Concurrent assertion
+     - Simulator test
+   * - At every used frame of a compressed host the PRPG register steps
+       once, from its value before the frame or from zero at the pattern's
+       first used frame, and takes the slot's d input bits at their
+       injection stages. It keeps its value on every other word, except
+       that it may clear at the pattern's first word. A warm-up frame gives
+       no shift and no clock enable and keeps ``scan_in``, and each shift
+       frame gives exactly one shift whose channel c is phase shifter output
+       c of the stepped register
+     - ``scan_decompress``: ``cpn_net_root``, ``cpn_node``,
+       ``cpn_scan_host`` with its ``cpn_prpg``
+     - 1 node, B = 8, d of 1, 2, 4 and 8, w of 1 and 2, L of 1 and 2, P of 1
+       to 6, F of 8 to 12 with P F up to 60 bits, any slot offset, compare
+       off, C = 1, any data, first two patterns
+     - 38 cycles (bmc), the second pattern's last shift at 60 bits
+     - smtbmc bitwuzla (cover: yices)
+     - 99 s, 86 CPU s; cover 52 s, 44 CPU s
+     - pass
+     - ``dv/tb/bind/compress_props.sv``: ``compress_inputs_injected``,
+       ``compress_register_kept``, ``compress_shift_channels``; the
+       assertions of ``cpn_scan_host`` (warm-up frame without shift or clock
+       enable) and ``cpn_prpg`` (first used frame stepped from zero)
+     - ``compress_care_bits`` (configuration 0), ``compress_flight_stream``
+       (configuration 8)
+
+The jobs below read the host's PRPG, which moved into ``cpn_prpg``, or the
+log's compacted flag, which ``merger_order`` ties to zero. Their proofs are
+otherwise unchanged, and ``scan_capture_host`` gained cover statements for
+compressed hosts. Each job passed with these times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Job
+     - Proof or bmc task
+     - Cover task
+     - Load at the start
+   * - ``scan_capture_host``
+     - 10 s, 5 CPU s
+     - 20 s, 13 CPU s
+     - 9
+   * - ``lbist_signature``
+     - 38 s, 30 CPU s
+     - 10 s, 6 CPU s
+     - 10
+   * - ``lbist_run``
+     - 71 s, 66 CPU s
+     - 14 s, 8 CPU s
+     - 12
+   * - ``scan_delivery``
+     - 44 s, 46 CPU s
+     - 34 s, 35 CPU s
+     - 7
+   * - ``merger_order``
+     - 91 s, 93 CPU s
+     - 37 s, 38 CPU s
+     - 5
 
 What each proof leaves out
 --------------------------
@@ -454,6 +540,24 @@ The flight-port proofs take the response framer's words as free inputs that
 keep the framer's own handshake. They do not show that no response is lost
 without an abort, which the unit testbenches' models check, nor that the
 APB slave never issues a second register-file request while one is pending.
+
+The decompressor proof follows one host through the first two patterns
+after its CONFIG, at the full rate of the root. It compares the register
+with the pattern bits as the harness sent them, so it also shows that the
+root and the node deliver a compressed slot's bits unchanged. With P of at
+most 6, only d = 8 gets its whole warm-up of four frames, and d of 1, 2 and
+4 are proved with I + L above P, where the first frames are already used
+frames. The whole warm-up of d = 1, 2 and 4, compare on with its expect and
+mask bits, the compactor and backpressure at the root are covered in
+simulation only. The proof reads the register inside ``cpn_prpg``. It lets
+the register clear at the pattern's first word rather than at its first used
+frame, because the design does so and no port can tell the two apart.
+
+``scan_capture_host`` takes the configuration from the node, which a CONFIG
+record on the free bus can set to any value, so its proof covers compressed
+hosts with no change to its assumptions. Its cover task now reaches a compressed shift
+after warm-up frames at every d, a window after a pattern with I + L above
+P, and a logic BIST run on a host configured compressed.
 
 The logic BIST proofs take a single host. ``lbist_run`` stands in for the
 node with a bus stage and a configuration that switches only as a CONFIG
