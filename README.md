@@ -158,7 +158,7 @@ faster machine, with `taskset -c 0,1`. The known issues say what CI misses.
 | Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,343 of 4,348) and 98.9% of branches (2,062 of 2,084) in total by lcov (ground top 97.8% and 95.4%, flight top 98.9% and 97.5% over their own RTL), 18 exclusions | `make coverage` (8-core CI run) |
 | Cover points of the test plan hit | every point | 176 of 176 | `make coverage` |
 | Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 41 tasks pass: 17 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence, in 182 s on 8 cores and 983 CPU s | `make formal` (8-core CI run) |
-| Mutants killed or waived | 30 or more, at most two waived | 45 of the 47 rows that run killed, M06 and M17 waived (M17 proved equivalent by `make formal`). M41 left the table with its line | `make mutants` |
+| Mutants killed or waived | 30 or more, at most two waived | release 1.1: 45 of the 47 rows that run killed, M06 and M17 waived (M17 proved equivalent by `make formal`), M41 left the table with its line. Test compression: M49 to M52 killed by the scan host testbench. The whole table of 51 rows that run is to be measured | `make mutants` (release 1.1 in the 8-core CI run, M49 to M52 with `MUTANT_ROWS`) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
 out. With ideal clocks the same run gives ground +27.1 ps and flight
