@@ -21,6 +21,7 @@ module cpn_lbist_root
     output logic                               start_pending,
     output cpn_net_lbist_t                     start_word,
     output logic                               abort_pending,
+    output logic                               abort_take,
     input  logic                               start_sent,
     input  logic                               abort_sent,
     // Run state
@@ -36,6 +37,7 @@ module cpn_lbist_root
   localparam int unsigned N = CFG.num_nodes;
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = MAX_NODES / GROUP;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP + 1);
   localparam int unsigned COUNT_W = $clog2(MAX_NODES + 1);
   // Cycles from the last marker leaving the root until the busy tree shows
   // every armed host, with two cycles for the host to raise its flag
@@ -67,7 +69,7 @@ module cpn_lbist_root
   logic         [       MAX_NODES-1:0] allowed;
   logic                                map_loaded;
   logic                                map_counted;
-  logic         [                 3:0] group_count     [GROUPS];
+  logic         [   GROUP_COUNT_W-1:0] group_count     [GROUPS];
   logic                                nodes_bad;
   logic                                map_empty;
   logic         [         COUNT_W-1:0] hosts;
@@ -77,7 +79,6 @@ module cpn_lbist_root
 
   // Run
   logic                                last_take;
-  logic                                abort_take;
   logic                                done_take;
   logic         [          WAIT_W-1:0] wait_left;
 
@@ -151,7 +152,9 @@ module cpn_lbist_root
       if (map_loaded) begin
         nodes_bad <= (done_map & ~allowed) != '0;
         map_empty <= (done_map == '0);
-        for (int g = 0; g < GROUPS; g++) group_count[g] <= 4'($countones(done_map[g*GROUP+:GROUP]));
+        for (int g = 0; g < GROUPS; g++) begin
+          group_count[g] <= GROUP_COUNT_W'($countones(done_map[g*GROUP+:GROUP]));
+        end
       end
     end
   end

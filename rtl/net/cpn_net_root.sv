@@ -154,6 +154,8 @@ module cpn_net_root
   logic                                  lbist_start_pending;
   cpn_net_lbist_t                        lbist_start_word;
   logic                                  lbist_abort_pending;
+  logic                                  lbist_abort_take;
+  logic                                  run_marker_ready;
   logic                                  lbist_start_send;
   logic                                  lbist_abort_send;
   logic                                  lbist_launched;
@@ -423,6 +425,7 @@ module cpn_net_root
       .start_pending(lbist_start_pending),
       .start_word   (lbist_start_word),
       .abort_pending(lbist_abort_pending),
+      .abort_take   (lbist_abort_take),
       .start_sent   (lbist_start_send),
       .abort_sent   (lbist_abort_send),
       .busy_any     (busy_any),
@@ -504,10 +507,9 @@ module cpn_net_root
 
   // Send START or the run's abort marker once every record has gone. Both
   // wait until the merger has read the kept results, which they change.
-  assign lbist_abort_send = !marker_pending && (gap_left == '0) && !op_valid &&
-      lbist_abort_pending && !lbist_reading;
-  assign lbist_start_send = !marker_pending && (gap_left == '0) && !op_valid &&
-      lbist_start_pending && !lbist_reading;
+  assign run_marker_ready = !marker_pending && (gap_left == '0) && !op_valid && !lbist_reading;
+  assign lbist_abort_send = run_marker_ready && lbist_abort_pending;
+  assign lbist_start_send = run_marker_ready && lbist_start_pending;
 
   always_comb begin
     data_out = '0;
@@ -633,7 +635,7 @@ module cpn_net_root
       if (bus_next.kind != NET_IDLE) drain_left <= DRAIN_W'(DRAIN_CYCLES);
       else if (drain_left != '0) drain_left <= drain_left - DRAIN_W'(1);
       net_drained <= !accept && !abort_take && !abort_wait && !op_valid && !marker_pending &&
-          (gap_left == '0) && !(abort_pattern && net_lbist_run && !done_valid) &&
+          (gap_left == '0) && !lbist_abort_take &&
           (settle == '0) && !lbist_start_pending && !lbist_abort_pending &&
           (drain_left <= DRAIN_W'(1)) && (bus_next.kind == NET_IDLE);
     end

@@ -72,9 +72,20 @@ module cpn_resp_merger
     JOB_ITEMS  = 3'd4
   } job_state_e;
 
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS_64 = MAX_NODES / GROUP;
+  // Host map counted in groups of eight
+  localparam int unsigned MAP_GROUP = 8;
+  localparam int unsigned MAP_GROUPS = MAX_NODES / MAP_GROUP;
+  localparam int unsigned GROUP_COUNT_W = $clog2(MAP_GROUP + 1);
   localparam int unsigned ENTRIES_W = 7;
+  localparam int unsigned RESENT_BIT = 16;
+
+  // First payload word of LBIST_RESULT
+  typedef struct packed {
+    logic [WORD_W-RESENT_BIT-2:0]    reserved_hi;
+    logic                            resent;
+    logic [RESENT_BIT-ENTRIES_W-1:0] reserved_lo;
+    logic [ENTRIES_W-1:0]            entries;
+  } result_header_t;
 
   // Marker delay and pending patterns
   cpn_net_marker_t                       tail_marker;
@@ -145,7 +156,7 @@ module cpn_resp_merger
   logic            [      MAX_NODES-1:0] job_vector;
   cpn_dest_e                             job_dest;
   logic                                  job_resend;
-  logic            [                3:0] job_group      [      GROUPS_64];
+  logic            [  GROUP_COUNT_W-1:0] job_group      [     MAP_GROUPS];
   logic            [      ENTRIES_W-1:0] job_entries;
   logic            [         NODE_W-1:0] job_host;
   logic                                  job_second;
@@ -454,7 +465,7 @@ module cpn_resp_merger
       job_vector <= '0;
       job_dest   <= DEST_PORT;
       job_resend <= 1'b0;
-      for (int g = 0; g < GROUPS_64; g++) job_group[g] <= '0;
+      for (int g = 0; g < MAP_GROUPS; g++) job_group[g] <= '0;
       job_entries <= '0;
       job_host <= '0;
       job_second <= 1'b0;
@@ -476,15 +487,15 @@ module cpn_resp_merger
           end
         end
         JOB_COUNT: begin
-          for (int g = 0; g < GROUPS_64; g++) begin
-            job_group[g] <= 4'($countones(job_vector[g*GROUP+:GROUP]));
+          for (int g = 0; g < MAP_GROUPS; g++) begin
+            job_group[g] <= GROUP_COUNT_W'($countones(job_vector[g*MAP_GROUP+:MAP_GROUP]));
           end
           job_state <= JOB_SIZE;
         end
         JOB_SIZE: begin
           logic [ENTRIES_W-1:0] total;
           total = '0;
-          for (int g = 0; g < GROUPS_64; g++) total = total + ENTRIES_W'(job_group[g]);
+          for (int g = 0; g < MAP_GROUPS; g++) total = total + ENTRIES_W'(job_group[g]);
           job_entries <= total;
           job_state   <= JOB_HEADER;
         end
@@ -525,7 +536,12 @@ module cpn_resp_merger
         job_slot.valid = 1'b1;
         job_slot.sop = 1'b1;
         job_slot.eop = (job_entries == '0);
-        job_slot.data = {15'd0, job_resend, 9'd0, job_entries};
+        job_slot.data = result_header_t'{
+            reserved_hi: '0,
+            resent: job_resend,
+            reserved_lo: '0,
+            entries: job_entries
+        };
       end
       JOB_ITEMS: begin
         job_issue = can_issue;
