@@ -261,11 +261,11 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``root_lbist``: ``cpn_net_root``, ``cpn_lbist_root``
      - 2 nodes, B = 8, any STREAM, CONFIG and LBIST packets, any busy tree,
        merger and aborts
-     - unbounded
-     - abc pdr
-     - 31 s; cover 66 s (78 s and 127 s in the 8-core CI run of the last
-       commit, and past its 300 s limit once under heavier load, see the
-       known issues)
+     - unbounded (k-induction of 4 steps)
+     - smtbmc yices
+     - 3 s, 3 CPU s; cover 13 s, 13 CPU s (alone, at a load of about 4);
+       9 s and 45 s beside 16 busy loops, each in a session of its own, on
+       the 8 cores
      - pass
      - the assertions of ``cpn_net_root`` and ``cpn_lbist_root``
      - ``lbist_l1_last_node`` (configurations 3 and 10), ``lbist_channels``
@@ -432,6 +432,21 @@ only to its stated depth, with the merger replaced by one that is free to
 be two patterns behind, STREAM payloads held at zero and windows of up to 4
 cycles. The longer windows of up to 16 cycles are covered by the unbounded
 host proof and by the concurrent assertions in simulation.
+
+The root's logic BIST proof is a k-induction over four steps, and its
+harness adds lemmas that make the properties inductive: the op queue's
+count matches its pointers and holds no START, the run's pending, launched
+and handover flags are set only inside a run, a launched run has an empty
+queue, and no packet, partial pattern, abort or settling happens during a
+run or an LBIST packet. The lemmas are proved with the properties. Its cover
+task fixes the packets to one CONFIG that activates node 0 and one LBIST that
+names it, holds reset and the merger's reads low after the first cycle, and
+checks the covers from step 27 on, the first step at which a run can be
+handed over. The job ran ABC's PDR before. SymbiYosys runs PDR on a
+schedule that retries each property in time slices measured in wall-clock
+time, even in a task with a single property, so on a machine loaded beyond
+its cores that proof took another path and ran past its limit. A k-induction
+takes the same steps at any load.
 
 The upset proofs let one copy of a voted register take any value at any
 edge (``abstract -state``). The root proof shows that the voted table and

@@ -2,7 +2,9 @@
 
 module root_lbist
   import cpn_pkg::*;
-(
+#(
+    parameter bit FIXED_INPUTS = 1'b0
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 pkt_valid,
@@ -96,6 +98,8 @@ module root_lbist
   // lets through. The abort comes between packets.
   always_comb begin
     if (!started) assume (!rst_n);
+    // Reset the cover task once and keep the merger's reads away from it
+    if (FIXED_INPUTS && started) assume (rst_n && !lbist_reading);
     if (rst_n) begin
       if (stalled) assume (pkt_valid && pkt == held);
       if (pkt_valid) begin
@@ -136,6 +140,18 @@ module root_lbist
           if (word == 4'd2) assume (pkt.data == '0);
           if (word >= 4'd3) assume ((pkt.data & ~32'h0000_0001) == '0);
         end
+      end
+
+      // Fix the packets of the cover task to one CONFIG that activates node
+      // 0 and one LBIST that names it, so that the solver only picks when
+      // they come
+      if (FIXED_INPUTS && pkt_valid) begin
+        assume (pkt.desc.ptype != PKT_STREAM);
+        if (pkt.desc.ptype == PKT_CONFIG)
+          assume (pkt.desc.length == LEN_W'(5) && pkt.data == ((word == 4'd2) ? 32'h100 : '0));
+        if (pkt.desc.ptype == PKT_LBIST)
+          assume (pkt.desc.length == LEN_W'(6) &&
+                  pkt.data == ((word == 4'd0 || word == 4'd1 || word == 4'd3) ? 32'd1 : '0));
       end
     end
   end
@@ -198,6 +214,48 @@ module root_lbist
       // The run is handed over only once launched and with every host idle
       if (done_valid) assert (net_lbist_run && launched);
       if (done_valid && !done_before) assert (!busy_before);
+    end
+  end
+
+  // Lemmas that make the properties above inductive in a few steps. Each is
+  // proved along with them.
+  localparam int unsigned QUEUE_DEPTH = 4;
+  // The root's queue code of a logic BIST word
+  localparam logic [2:0] OP_LBIST = 3'd4;
+
+  logic queue_no_start;
+
+  always_comb begin
+    cpn_net_lbist_t queued;
+    queue_no_start = 1'b1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      queued = cpn_net_lbist_t'(u_root.u_ops.entries[i].payload[$bits(cpn_net_lbist_t)-1:0]);
+      if (2'(i - int'(u_root.u_ops.read_ptr)) < u_root.u_ops.used &&
+          u_root.u_ops.entries[i].kind == OP_LBIST && queued.op == LBIST_START)
+        queue_no_start = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      // Queue bookkeeping, and no START among the queued words
+      assert (2'(u_root.u_ops.write_ptr - u_root.u_ops.read_ptr) == 2'(u_root.u_ops.used));
+      assert (queue_no_start);
+      // The run's state lives inside the run
+      if (u_root.lbist_launched || u_root.lbist_start_pending || u_root.lbist_abort_pending)
+        assert (net_lbist_run);
+      assert (!(u_root.lbist_start_pending && u_root.lbist_abort_pending));
+      if (done_valid)
+        assert (u_root.lbist_launched && !u_root.lbist_start_pending &&
+                !u_root.lbist_abort_pending);
+      // A launched run has an empty queue
+      if (u_root.lbist_launched) assert (!u_root.op_valid);
+      if (launched && net_lbist_run) assert (u_root.lbist_launched);
+      if (u_root.lbist_launched) assert (launched || start_leaving || abort_leaving);
+      // No packet, pattern, abort or settling during a run or an LBIST packet
+      if (net_lbist_run) assert (!in_packet && !stalled);
+      if (net_lbist_run || (in_packet && packet_desc.ptype == PKT_LBIST))
+        assert (!net_partial && !u_root.abort_wait && u_root.settle == '0);
     end
   end
 
