@@ -155,9 +155,9 @@ module cpn_net_root
   cpn_net_lbist_t                        lbist_start_word;
   logic                                  lbist_abort_pending;
   logic                                  lbist_abort_take;
-  logic                                  run_marker_ready;
   logic                                  lbist_start_send;
   logic                                  lbist_abort_send;
+  logic                                  run_marker_free;
   logic                                  lbist_launched;
 
   // Output
@@ -507,9 +507,9 @@ module cpn_net_root
 
   // Send START or the run's abort marker once every record has gone. Both
   // wait until the merger has read the kept results, which they change.
-  assign run_marker_ready = !marker_pending && (gap_left == '0) && !op_valid && !lbist_reading;
-  assign lbist_abort_send = run_marker_ready && lbist_abort_pending;
-  assign lbist_start_send = run_marker_ready && lbist_start_pending;
+  assign run_marker_free = !marker_pending && (gap_left == '0) && !op_valid && !lbist_reading;
+  assign lbist_abort_send = run_marker_free && lbist_abort_pending;
+  assign lbist_start_send = run_marker_free && lbist_start_pending;
 
   always_comb begin
     data_out = '0;

@@ -72,20 +72,18 @@ module cpn_resp_merger
     JOB_ITEMS  = 3'd4
   } job_state_e;
 
-  // Host map counted in groups of eight
-  localparam int unsigned MAP_GROUP = 8;
-  localparam int unsigned MAP_GROUPS = MAX_NODES / MAP_GROUP;
-  localparam int unsigned GROUP_COUNT_W = $clog2(MAP_GROUP + 1);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned MAP_GROUPS = MAX_NODES / GROUP;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP + 1);
   localparam int unsigned ENTRIES_W = 7;
-  localparam int unsigned RESENT_BIT = 16;
 
-  // First payload word of LBIST_RESULT
+  // Word 0 of an LBIST_RESULT
   typedef struct packed {
-    logic [WORD_W-RESENT_BIT-2:0]    reserved_hi;
-    logic                            resent;
-    logic [RESENT_BIT-ENTRIES_W-1:0] reserved_lo;
-    logic [ENTRIES_W-1:0]            entries;
-  } result_header_t;
+    logic [14:0]          reserved_hi;
+    logic                 resend;
+    logic [8:0]           reserved_lo;
+    logic [ENTRIES_W-1:0] entries;
+  } lbist_head_t;
 
   // Marker delay and pending patterns
   cpn_net_marker_t                       tail_marker;
@@ -488,7 +486,7 @@ module cpn_resp_merger
         end
         JOB_COUNT: begin
           for (int g = 0; g < MAP_GROUPS; g++) begin
-            job_group[g] <= GROUP_COUNT_W'($countones(job_vector[g*MAP_GROUP+:MAP_GROUP]));
+            job_group[g] <= GROUP_COUNT_W'($countones(job_vector[g*GROUP+:GROUP]));
           end
           job_state <= JOB_SIZE;
         end
@@ -536,9 +534,9 @@ module cpn_resp_merger
         job_slot.valid = 1'b1;
         job_slot.sop = 1'b1;
         job_slot.eop = (job_entries == '0);
-        job_slot.data = result_header_t'{
+        job_slot.data = lbist_head_t'{
             reserved_hi: '0,
-            resent: job_resend,
+            resend: job_resend,
             reserved_lo: '0,
             entries: job_entries
         };

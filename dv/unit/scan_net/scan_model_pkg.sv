@@ -1,6 +1,7 @@
 // Scan network reference model
 
 package scan_model_pkg;
+  import tb_prpg_pkg::*;
 
   localparam int MAX_CH = 32;
 
@@ -12,6 +13,8 @@ package scan_model_pkg;
     int        length;
     int        capture;
     bit [31:0] ce_mask;
+    bit        compressed;
+    int        inputs_log2;
   } host_cfg_t;
 
   typedef enum {
@@ -37,6 +40,7 @@ package scan_model_pkg;
     int        index;
     int        channel;
     bit [31:0] xor_vector;
+    bit        compacted;
   } fail_t;
 
   function automatic bit [31:0] low_mask(int width);
@@ -52,6 +56,7 @@ package scan_model_pkg;
   class core_t;
     int channels;
     bit chain[MAX_CH][$];
+    int unknown = -1;
 
     function new(int channels, int lengths[]);
       this.channels = channels;
@@ -70,9 +75,11 @@ package scan_model_pkg;
       return copy;
     endfunction
 
+    // A channel set as unknown shows random values, which a clone does not
     function bit [31:0] outputs();
       bit [31:0] value = '0;
       for (int c = 0; c < channels; c++) value[c] = chain[c][chain[c].size()-1];
+      if (unknown >= 0 && unknown < channels) value[unknown] = 1'($urandom_range(0, 1));
       return value;
     endfunction
 
@@ -102,50 +109,6 @@ package scan_model_pkg;
     bit [31:0] words   [$];
     bit        mailbox;
   endclass
-
-  // Phase shifter taps of channels 0 to 31, as tabled in the specification
-  localparam bit [31:0] LBIST_TAPS[32] = '{
-      32'h0002_0009,
-      32'h4000_0102,
-      32'h0000_2804,
-      32'h0104_0008,
-      32'h0080_0030,
-      32'h1004_0020,
-      32'h8000_0042,
-      32'h0000_10C0,
-      32'h0200_0900,
-      32'h0001_0240,
-      32'h0028_0400,
-      32'h0400_0801,
-      32'h8000_3000,
-      32'h0400_2010,
-      32'h0000_4280,
-      32'h0010_C000,
-      32'h0009_0002,
-      32'h0102_4000,
-      32'h2804_0000,
-      32'h0008_0104,
-      32'h0030_0080,
-      32'h0020_1004,
-      32'h0042_8000,
-      32'h10C0_0000,
-      32'h0900_0200,
-      32'h0240_0001,
-      32'h0400_0028,
-      32'h0801_0400,
-      32'h3000_8000,
-      32'h2010_0400,
-      32'h4280_0000,
-      32'hC000_0010
-  };
-
-  function automatic bit [31:0] prpg_step(bit [31:0] state);
-    return (state << 1) ^ (state[31] ? 32'h0040_0007 : 32'h0);
-  endfunction
-
-  function automatic bit [31:0] misr_step(bit [31:0] state, bit [31:0] sample);
-    return (state << 1) ^ (state[31] ? 32'h0000_00AF : 32'h0) ^ sample;
-  endfunction
 
   // Kept result of one host
   typedef struct {
@@ -203,6 +166,12 @@ package scan_model_pkg;
     int kept_hosts[$];
     lbist_expect_t lbist_results[$];
 
+    // Compressed expect choice: outputs whose mask bits are forced clear, and a
+    // channel whose errors flip its compactor row in place of random bits
+    bit [7:0] masked_outputs;
+    int error_channel = -1;
+    int injected;
+
     function new(int nodes, int bus, int channels, int depth);
       this.nodes = nodes;
       this.bus = bus;
@@ -234,6 +203,7 @@ package scan_model_pkg;
     endfunction
 
     function int slot_size(int k);
+      if (host[k].compressed) return (1 << host[k].inputs_log2) + (host[k].compare ? 16 : 0);
       return host[k].compare ? 3 * host[k].width : host[k].width;
     endfunction
 
@@ -248,7 +218,8 @@ package scan_model_pkg;
         words.push_back(
             32'(ids[j]) | (32'(c.active) << 8) | (32'(c.compare) << 9) |
                         (32'(c.width - 1) << 10) | (32'(c.offset) << 16));
-        words.push_back(32'(c.length - 1) | (32'(c.capture - 1) << 16));
+        words.push_back(32'(c.length - 1) | (32'(c.capture - 1) << 16) |
+                        (32'(c.compressed) << 20) | (32'(c.inputs_log2) << 21));
         words.push_back(c.ce_mask);
         if (ids[j] < nodes) begin
           host[ids[j]]  = c;
@@ -276,7 +247,10 @@ package scan_model_pkg;
 
       // Choose expect bits from the core's predicted outputs
       for (int k = 0; k < nodes; k++) begin
-        if (host[k].active && host[k].compare && slot_fits(k)) begin
+        if (host[k].active && host[k].compressed && slot_fits(k)) begin
+          core_t core = pred[k].clone();
+          compressed_frames(k, bits, core, 1'b1, error_permille, mask_permille, -1, fails);
+        end else if (host[k].active && host[k].compare && slot_fits(k)) begin
           core_t core = pred[k].clone();
           int w = host[k].width;
           for (int f = 0; f < frames; f++) begin
@@ -301,7 +275,9 @@ package scan_model_pkg;
         if (host[k].active) begin
           int w = host[k].width;
           bit [31:0] wmask = low_mask(w) & low_mask(channels);
-          if (slot_fits(k)) begin
+          if (slot_fits(k) && host[k].compressed) begin
+            compressed_frames(k, bits, pred[k], 1'b0, 0, 0, cut_words, fails);
+          end else if (slot_fits(k)) begin
             for (int f = 0; f < frames; f++) begin
               if (f >= frames - host[k].length &&
                   (cut_words < 0 || f * frame_bits + host[k].offset + slot_size(
@@ -327,7 +303,7 @@ package scan_model_pkg;
                 pred[k].shift(scan_in, wmask);
                 difference = (out_bits ^ expect_bits) & mask_bits & wmask;
                 if (host[k].compare && difference != 0) begin
-                  fails.push_back('{k, index, first_one(difference), difference});
+                  fails.push_back('{k, index, first_one(difference), difference, 1'b0});
                   sticky[k] = 1;
                   fail_count++;
                 end
@@ -361,6 +337,81 @@ package scan_model_pkg;
       pattern = (pattern + 1) % 65536;
     endfunction
 
+    // Walk the used frames of a compressed host. The decompressor is cleared at
+    // the first used frame, and frames that would lie before the pattern
+    // (I + L above P) step it with zero inputs. With choose set, the expect
+    // and mask bits of every shift frame are drawn from the compacted outputs
+    // of the core given; otherwise the shifts and compares are predicted and
+    // the core is shifted.
+    function automatic void compressed_frames(int k, ref bit bits[], input core_t core, bit choose,
+                                              int error_permille, int mask_permille,
+                                              int cut_words, ref fail_t fails[$]);
+      int d = 1 << host[k].inputs_log2;
+      int warmup = 32 / d;
+      int first_used = frames - warmup - host[k].length;
+      int w = host[k].width;
+      bit [31:0] wmask = low_mask(w) & low_mask(channels);
+      logic [31:0] state = '0;
+      for (int u = 0; u < warmup + host[k].length; u++) begin
+        int f = first_used + u;
+        int base = f * frame_bits + host[k].offset;
+        int index = u - warmup;
+        logic [7:0] inputs = '0;
+        bit [31:0] scan_in;
+        bit [31:0] out_bits;
+        bit [7:0] outputs;
+        bit [7:0] expect_bits;
+        bit [7:0] mask_bits;
+        bit [7:0] difference;
+
+        // Step the decompressor, with zero inputs before the pattern
+        if (f >= 0) for (int i = 0; i < d; i++) inputs[i] = bits[base+i];
+        if (f >= 0 && !choose && cut_words >= 0 && base + slot_size(k) > 32 * cut_words) break;
+        state = decompress_step(state, inputs, host[k].inputs_log2);
+        if (f < 0 || index < 0) continue;
+
+        // Shift j: channels from the phase shifter, scan-out through the compactor
+        for (int c = 0; c < 32; c++) scan_in[c] = phase_bit(state, 5'(c));
+        scan_in &= wmask;
+        out_bits = core.outputs() & low_mask(channels);
+        outputs  = compact(out_bits & wmask);
+        core.shift(scan_in, wmask);
+        if (choose) begin
+          if (host[k].compare) begin
+            expect_bits = outputs;
+            for (int o = 0; o < 8; o++) begin
+              if (error_channel < 0) expect_bits[o] ^= ($urandom_range(0, 999) < error_permille);
+              mask_bits[o] = ($urandom_range(0, 999) < mask_permille) && !masked_outputs[o];
+            end
+            if (error_channel >= 0 && $urandom_range(0, 999) < error_permille) begin
+              expect_bits ^= COMPACTOR_ROWS[error_channel];
+              injected++;
+            end
+            for (int o = 0; o < 8; o++) begin
+              bits[base+d+o]   = expect_bits[o];
+              bits[base+d+8+o] = mask_bits[o];
+            end
+          end
+          continue;
+        end
+        events[k].push_back('{EV_SHIFT, scan_in, wmask, 0, pattern, index, -1});
+        shift_count++;
+        if (host[k].compare) begin
+          for (int o = 0; o < 8; o++) begin
+            expect_bits[o] = bits[base+d+o];
+            mask_bits[o]   = bits[base+d+8+o];
+          end
+          difference = (outputs ^ expect_bits) & mask_bits;
+          if (difference != 0) begin
+            fails.push_back('{k, index, first_one(32'(difference)),
+                              32'(difference) | (32'(mask_bits) << 8), 1'b1});
+            sticky[k] = 1;
+            fail_count++;
+          end
+        end
+      end
+    endfunction
+
     function bit slot_fits(int k);
       return host[k].offset + slot_size(k) <= frame_bits;
     endfunction
@@ -378,7 +429,8 @@ package scan_model_pkg;
         foreach (fails[i]) begin
           if (fails[i].host == k) begin
             if (logged < depth) begin
-              record.push_back(32'(fails[i].index) | (32'(fails[i].channel) << 16));
+              record.push_back(32'(fails[i].index) | (32'(fails[i].channel) << 16) |
+                               (32'(fails[i].compacted) << 21));
               record.push_back(fails[i].xor_vector);
               logged++;
             end else if (extra < 65535) begin
@@ -427,7 +479,7 @@ package scan_model_pkg;
         for (int i = 0; i < host[k].length; i++) begin
           bit [31:0] scan_in = 0;
           bit [31:0] out_bits;
-          for (int c = 0; c < w; c++) scan_in[c] = ^(prpg & LBIST_TAPS[c]);
+          for (int c = 0; c < w; c++) scan_in[c] = phase_bit(prpg, 5'(c));
           scan_in &= wmask;
           out_bits = core.outputs() & low_mask(channels);
           core.shift(scan_in, wmask);
