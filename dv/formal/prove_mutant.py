@@ -9,7 +9,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mutants"))
-from run_mutants import apply_row  # noqa: E402
+from run_mutants import apply_row, line_fault  # noqa: E402
 
 # Concurrent assertions of the RTL, which the proof front end does not take
 CONCURRENT = re.compile(r"assert\s+property\s*\(.*?\)\s*(else\s*\$error\(.*?\))?\s*;", re.S)
@@ -17,9 +17,10 @@ CONCURRENT = re.compile(r"assert\s+property\s*\(.*?\)\s*(else\s*\$error\(.*?\))?
 
 def apply_mutant(row, lines):
     """Apply the row's fault the way the mutant runner does."""
+    fault = line_fault(row)
+    if fault is not None:
+        sys.exit(f"prove_mutant: {row['id']}: {fault}")
     index = apply_row(row, lines)
-    if index is None:
-        sys.exit(f"prove_mutant: line of {row['id']} is gone")
     print(f"prove_mutant: {row['id']} applied at {row['file']}:{index + 1}", flush=True)
 
 

@@ -108,10 +108,11 @@ def line_fault(row):
 
 
 def apply_row(row, lines):
-    """Apply the row's fault to its line of the file's lines"""
+    """Apply the row's fault to its line of the file's lines; return the line index"""
     index = int(row["line"]) - 1
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
+    return index
 
 
 def judge_line(line, state, known=frozenset()):
