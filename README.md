@@ -52,10 +52,13 @@ unrun check and known weakness.
 - Logic BIST at every scan host: each host named by an LBIST packet loads
   its core 1 to 65,535 times from its own 32-bit PRPG through a phase
   shifter, compacts the scan-out in a 32-bit MISR and checks the signature.
-- Test compression at every scan host (release 1.2, being built, figures to
-  be measured): a host configured compressed expands 1, 2, 4 or 8 bits a
-  frame through a linear decompressor on the logic BIST PRPG, and compares
-  through an X-tolerant compactor of eight outputs under mask.
+- Test compression at every scan host: a host configured compressed takes
+  1, 2, 4 or 8 input bits a frame into a linear decompressor that shares the
+  logic BIST PRPG and phase shifter, warms it up for 32 / d frames, and
+  compares its scan-out through an X-tolerant compactor of eight outputs
+  under mask, with the shift and log latencies of an uncompressed host.
+  Compressed and uncompressed hosts share patterns, and compacted log
+  entries carry the output XOR and mask bits.
 - Memory test and repair: MBIST engines for up to 32 macros each with March
   programs of up to 16 elements, an analyzer per engine with must-repair and
   exact search, wrappers with row remap, column substitution and voted
@@ -150,9 +153,10 @@ faster machine, with `taskset -c 0,1`. The known issues say what CI misses.
 | One scrub pass of 512 macros, every macro restored | at most 6,500 cycles (specification) | 6,355 cycles | `make test` (`repair_scrub_pass_time`, configuration 11) |
 | Logic BIST run at a host, first to last shift cycle | (N + 1) L + N (C + 4) cycles (specification) | equal at every host of every run, for example 45, 100, 155 and 210 cycles at N = 4 with L = 5, 12, 19, 26 and C = 1, 6, 11, 16 | `make test` (`measure_lbist_run`, configurations 0, 3 and 8) |
 | LBIST_RESULT at the egress port after the later of the last armed host's last shift and the start marker passing the last node | at most 48 cycles (specification) | 20 cycles (configurations 0 and 8), 18 cycles (configuration 3, 64 nodes) | `make test` (`measure_lbist_run`) |
-| Compressed pattern at a host, warm-up and shift frames (release 1.2) | I_k + L_k frames, shifts and logs as uncompressed (specification) | to be measured | `make test` (to be named) |
-| Decompressor warm-up reaching every state for each d_k, and a nonsingular phase shifter (release 1.2) | every d_k | to be measured | `make test` (to be named) |
-| Compactor entries for single failing channels and masked outputs (release 1.2) | as the specification's Test compression section | to be measured | `make test` (to be named) |
+| Care bits of encoded test cubes at the core model's chains, d = 1, 2, 4 and 8 | every care bit (specification) | every care bit placed, top-level ground and flight tests and 400 solved cubes with 116,414 care bits in the model check | `make test` (`compress_care_bits`, `compress_flight_stream`, `test-compress-model`) |
+| Rank of the decompressor state after the warm-up, each d, and of the phase shifter | 32 (specification) | 32 for d = 1, 2, 4 and 8, and 32 | `make test` (`test-compress-model`, `compress_care_bits`) |
+| Chain bits delivered per test-port bit, compressed pattern, 8 hosts of 32 channels, L = 200 | none | 13.70 at d = 1, 3.91 at d = 8 | `make test` (`measure_compress_ratio`, configuration 2) |
+| Stream efficiency of a mixed pattern, 63 uncompressed hosts of 500-bit chains and one compressed at d = 1 | none, at most 94.0% by the specification | 93.7% | `make test` (`measure_compress_mixed`, configuration 3) |
 | Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +630.9 ps with 168,950 cells and flight +643.4 ps with 174,849 cells, by the layout estimate of synthesis | `make synth` (`test-synth` in `make test`, 6-core CI run) |
 | Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +5.7 ps (ground, BC), every routed netlist proved equal to its RTL | `make pnr` |
 | Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,343 of 4,348) and 98.9% of branches (2,062 of 2,084) in total by lcov (ground top 97.8% and 95.4%, flight top 98.9% and 97.5% over their own RTL), 18 exclusions | `make coverage` (8-core CI run) |
@@ -176,15 +180,16 @@ for `clk`, 25,000 ps for `tck`), timed after detailed routing at WC and BC.
 
 | Layout | Cells, area, utilization | Route and DRC | Setup WC / BC | Hold WC / BC | Equivalence |
 |---|---|---|---|---|---|
-| root | 14,332, 1,860 um2, 39.8% | 14,486 nets routed, 0 violations | +1,027.4 / +1,569.8 ps | +39.2 / +13.5 ps | proved |
+| root | 14,137, 1,854 um2, 39.6% | 14,269 nets routed, 0 violations | +915.3 / +1,516.0 ps | +49.8 / +12.2 ps | proved |
 | engine | 36,914, 4,151 um2, 14.8% | 41,934 nets routed, 0 violations | +420.1 / +760.5 ps | +41.1 / +8.0 ps | proved |
 | loader | 43,606, 6,630 um2, 37.7% | 43,549 nets routed, 0 violations | +1,112.8 / +1,625.9 ps | +30.0 / +11.5 ps | proved |
-| ground | 137,407, 19,999 um2, 36.7% | 137,417 nets routed, 0 violations | +883.8 / +977.8 ps | +42.0 / +5.7 ps | proved, control rule off (two clocks) |
-| flight | 142,395, 20,607 um2, 36.9% | 142,564 nets routed, 0 violations | +857.1 / +963.3 ps | +42.2 / +7.3 ps | proved, in two jobs |
+| ground | 137,715, 20,075 um2, 36.8% | 137,861 nets routed, 0 violations | +782.2 / +936.9 ps | +42.3 / +8.9 ps | proved, control rule off (two clocks) |
+| flight | 142,497, 20,660 um2, 36.8% | 142,536 nets routed, 0 violations | +872.0 / +970.3 ps | +32.9 / +8.7 ps | proved, in two jobs |
 
-Every row comes from one run of `taskset -c 2-7 make pnr PNR_CORES=6` in a
-fresh clone of commit `9acc991`, whose RTL and layout settings are those of
-release 1.1, in 30.4 minutes and 56.4 CPU minutes (88 to 381 s a layout).
+Every row comes from one run of `make pnr PNR_CORES=4` on commit `9b8db32`,
+whose RTL and layout settings are those of release 1.2, in 31.4 minutes and
+66.6 CPU minutes (94 to 357 s a layout flow) on a machine that ran other
+builds at the same time.
 A layout that fails its report check (`syn/pnr_check.py`) gets no
 equivalence proof. The flight proof runs in two jobs, because the only ASAP7
 flip-flop with an asynchronous reset stores the complement of its input.
@@ -192,7 +197,7 @@ flip-flop with an asynchronous reset stores the complement of its input.
 `syn/layout/keep_voted.tcl` marks every copy flip-flop of a voted register
 dont-touch before the floorplan, and the routed check fails on any copy bit
 that the routed netlist lacks. The synthesized and routed netlists of the
-two tops hold all 594 copy bits of their 6 voted registers, and the root
+two tops hold all 603 copy bits of their 6 voted registers, and the root
 layout all 1,104 of its own. `syn/layout/macro_pins.tcl` blocks vias over
 the pin column of every RAM macro, so that each pin is reached by an M4 wire
 along its track. Without it M4 spacing violations were left at register-file
