@@ -153,16 +153,15 @@ Weaknesses
        pattern count and the result of an aborted run are checked in
        simulation only. The Formal proofs document says what each proof
        leaves out.
-   * - Run time of the root's logic BIST proof under load
-     - ABC's PDR proves the eight properties of ``root_lbist`` on a schedule
-       that gives each property a time slice and retries it on the next
-       pass, and those slices are measured in wall-clock time. Alone the
-       proof closes in about 33 s. In a 6-core CI run beside a second CI run
-       on the other two cores it took another path and ran past its 300 s
-       limit, so ``make formal`` failed there. A lemma on the root's op
-       queue, tried to make the proof shorter, made it take 130 s and was
-       not kept. On a machine that is loaded beyond its cores by other work,
-       this job can fail by its limit.
+   * - Run time of PDR proofs under load
+     - ABC's PDR, as SymbiYosys runs it, gives each property time slices
+       measured in wall-clock time, so on a machine loaded beyond its cores
+       a proof can take another path and run past its limit. The root's
+       logic BIST proof ran past its 300 s limit that way once. It is now a
+       k-induction, which took 6 s (cover 26 s) in the last ``make formal``
+       and 9 s (cover 45 s) beside 16 busy loops on 8 cores (Formal proofs).
+       The other unbounded proofs still run PDR and were not timed under
+       such a load.
    * - Coverage leaves out the package and the 512-macro testbenches
      - Verilator inlines the functions of ``cpn_pkg`` into their callers
        without coverage points, so the package file is not counted. The
