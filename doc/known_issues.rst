@@ -162,6 +162,11 @@ Weaknesses
        and 9 s (cover 45 s) beside 16 busy loops on 8 cores (Formal proofs).
        The other unbounded proofs still run PDR and were not timed under
        such a load.
+   * - A crash of the proof front end
+     - Once in this release's runs, Yosys stopped with a segmentation fault
+       while it built the model of ``merger_order.prove``. The job failed,
+       and it passed when run again, as did nine later runs of the same
+       script. A CI run that meets such a crash fails in its formal stage.
    * - Coverage leaves out the package and the 512-macro testbenches
      - Verilator inlines the functions of ``cpn_pkg`` into their callers
        without coverage points, so the package file is not counted. The
