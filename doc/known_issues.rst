@@ -69,17 +69,17 @@ Weaknesses
    * - Timing of the full tops is a synthesis estimate
      - ``make synth`` meets 3,125 ps at the slow corner on both full-size
        tops by the layout estimate of synthesis (the figures are in the
-       README). With ideal clocks the same run gives the ground top +27.1 ps
-       and the flight top +198.2 ps. The ideal-clock slack of both tops has
-       moved by several hundred picoseconds over small RTL changes and with
-       the number of synthesis threads (the flight top between -186 ps and
-       +360 ps, the ground top from +324.1 ps to +27.1 ps across the last
-       two runs, whose RTL differs only in the root's two logic BIST
-       fixes). Only the reduced
-       tops and the units of ``make pnr`` were laid out, and they meet
-       setup and hold at both corners after detailed routing. Synthesis
-       builds for 0.8 of the period and builds the buffer trees of the nets
-       to macro pins itself.
+       README). With ideal clocks the run in the last 8-core CI run gave the
+       ground top +168.6 ps and the flight top -868.1 ps, the latter on a
+       path into the root's product of the pattern size. The ideal-clock slack moves by several
+       hundred picoseconds over small RTL changes and with the number of
+       synthesis threads: the ground top gave -731.9 ps in a ``make synth``
+       of this release on the packet buffer's write-mask fanout, and release
+       1.1 gave ground +27.1 ps and flight +198.2 ps. Only the reduced tops
+       and the units of ``make pnr`` were laid out, and they meet setup and
+       hold at both corners after detailed routing, the root of 64 nodes
+       with its product included. Synthesis builds for 0.8 of the period and
+       builds the buffer trees of the nets to macro pins itself.
    * - Random-start simulation
      - An asynchronous reset whose net starts low has no falling edge in
        Verilator, so flops behind it are cleared only by the first clock

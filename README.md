@@ -69,13 +69,14 @@ unrun check and known weakness.
   restored, and a column whose ECC events reach a threshold gets a spare.
 - Verification: a C++ reference model written from the specification, unit
   and top-level testbenches in Verilator and the simulator, a
-  [Test plan](doc/test_plan.rst) of 176 cover points,
+  [Test plan](doc/test_plan.rst) of 188 cover points,
   [Coverage](doc/coverage.rst), [Formal proofs](doc/formal.rst) and mutants.
 
-Release 1.1 built every feature of the requirements and the first item of
-their later work, with no known data corruption or hang, and passed
-`make pnr`. Release 1.2 adds test compression. The synthesis, layout and
-run-time figures below are those of release 1.1.
+This is release 1.2. Release 1.1 built every feature of the requirements
+and the first item of their later work, logic BIST, and release 1.2 adds the
+second, test compression, in both builds. The known issues hold no data
+corruption and no hang, and `make pnr` passes. The figures below are those
+of release 1.2, except where a row says otherwise.
 
 ## Running
 
@@ -125,20 +126,20 @@ found with `git log -L` where the text stands more than once.
 
 | Stage | 8 cores, wall | 8 cores, CPU | 2 cores, wall |
 |---|---|---|---|
-| `make lint` | 44 s | 45 s | 23 s |
-| `make elab` | 3 s | 3 s | 2 s |
-| `make test` | 15.8 min | 111.4 min | 37.9 min |
-| `make coverage` | 2.2 min | 5.9 min | 2.6 min |
-| `make formal` | 3.0 min | 16.4 min | 3.8 min |
-| `make mutants` (47 rows run) | 7.8 min | 49.9 min | 11.7 min |
-| whole `.ci/run` | 29.7 min | 184.5 min | 56.4 min |
+| `make lint` | 42 s | 42 s | TWO_LINT |
+| `make elab` | 3 s | 3 s | TWO_ELAB |
+| `make test` | 24.6 min | 155.6 min | TWO_TEST |
+| `make coverage` | 3.7 min | 6.0 min | TWO_COV |
+| `make formal` | 2.9 min | 17.3 min | TWO_FORMAL |
+| `make mutants` (51 rows run) | 10.4 min | 54.0 min | TWO_MUT |
+| whole `.ci/run` | 42.3 min | 233.9 min | TWO_ALL |
 
-The 8-core figures come from one run of commit `4fe2039` from a clean clone
+The 8-core figures come from one run of commit `fb1cc9e` from a clean clone
 with an empty `HOME` and compiler cache
 (`HOME=$(mktemp -d) CI=true bash -c 'time bash .ci/run'`), which passed
-1,042 test cases, 41 proofs and covers, 47 mutant rows and the coverage
-check. The 2-core times are those of the earlier commit `7d0289c` on a
-faster machine, with `taskset -c 0,1`. The known issues say what CI misses.
+1,093 test cases, 43 proofs and covers, 51 mutant rows and the coverage
+check. After it only documents and the file list of a hand-run mutant proof
+changed. TWO_SENTENCE The known issues say what CI misses.
 
 ## Measured results
 
@@ -157,17 +158,18 @@ faster machine, with `taskset -c 0,1`. The known issues say what CI misses.
 | Rank of the decompressor state after the warm-up, each d, and of the phase shifter | 32 (specification) | 32 for d = 1, 2, 4 and 8, and 32 | `make test` (`test-compress-model`, `compress_care_bits`) |
 | Chain bits delivered per test-port bit, compressed pattern, 8 hosts of 32 channels, L = 200 | none | 13.70 at d = 1, 3.91 at d = 8 | `make test` (`measure_compress_ratio`, configuration 2) |
 | Stream efficiency of a mixed pattern, 63 uncompressed hosts of 500-bit chains and one compressed at d = 1 | none, at most 94.0% by the specification | 93.7% | `make test` (`measure_compress_mixed`, configuration 3) |
-| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +630.9 ps with 168,950 cells and flight +643.4 ps with 174,849 cells, by the layout estimate of synthesis | `make synth` (`test-synth` in `make test`, 6-core CI run) |
+| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +637.2 ps with 171,626 cells and flight +637.9 ps with 177,275 cells, by the layout estimate of synthesis | `make synth` (`test-synth` in `make test`, 8-core CI run) |
 | Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +5.7 ps (ground, BC), every routed netlist proved equal to its RTL | `make pnr` |
-| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,343 of 4,348) and 98.9% of branches (2,062 of 2,084) in total by lcov (ground top 97.8% and 95.4%, flight top 98.9% and 97.5% over their own RTL), 18 exclusions | `make coverage` (8-core CI run) |
-| Cover points of the test plan hit | every point | 176 of 176 | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 41 tasks pass: 17 unbounded proofs, 3 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37), their covers and the M17 equivalence, in 182 s on 8 cores and 983 CPU s | `make formal` (8-core CI run) |
-| Mutants killed or waived | 30 or more, at most two waived | release 1.1: 45 of the 47 rows that run killed, M06 and M17 waived (M17 proved equivalent by `make formal`), M41 left the table with its line. Test compression: M49 to M52 killed by the scan host testbench. The whole table of 51 rows that run is to be measured | `make mutants` (release 1.1 in the 8-core CI run, M49 to M52 with `MUTANT_ROWS`) |
+| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,393 of 4,398) and 99.0% of branches (2,085 of 2,107) in total by lcov (ground top 97.9% and 95.5%, flight top 98.9% and 97.5% over their own RTL), 18 exclusions | `make coverage` (8-core CI run) |
+| Cover points of the test plan hit | every point | 188 of 188 | `make coverage` (8-core CI run) |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 43 tasks pass: 17 unbounded proofs, 4 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37, decompressor inputs 38), their covers and the M17 equivalence, in 171 s on 8 cores and 1,035 CPU s | `make formal` (8-core CI run) |
+| Mutants killed or waived | 30 or more, at most two waived | 50 of the 51 rows that run killed, among them the test compression rows M49 to M52 (scan host testbench) and the waived row M06, and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
-out. With ideal clocks the same run gives ground +27.1 ps and flight
-+198.2 ps. The latest paths are in the response RS encoder (ground) and
-from the packet buffer into the root's walk of the LBIST host map (flight).
+out. With ideal clocks the same run gives ground +168.6 ps and flight
+-868.1 ps (see the known issues). By the layout estimate the latest paths
+run from the egress port's ready into the CRC of its closing words (ground)
+and through the root's product of the pattern size (flight).
 
 ## Layout
 
