@@ -30,23 +30,28 @@ it.
    * - Figure
      - Best figure and reason
    * - CI CPU time
-     - CI asks for at most 100 CPU minutes. The whole ``.ci/run`` of commit
-       ``4fe2039`` took 184.5 CPU minutes and 29.7 minutes on 8 cores, from
-       a clean clone. The largest shares are the top-level tests, the
-       Verilator builds, the 512-macro tests in the simulator and the mutant
-       copies, of which M11 alone (a 64-node scan network built at -O1)
-       costs about 15 CPU minutes.
+     - CI asks for at most 100 CPU minutes, and a new feature may add at
+       most 10 CPU minutes to the last measured run (184.5 CPU minutes on 8
+       cores for release 1.1). The whole ``.ci/run`` of release 1.2 (commit
+       ``fb1cc9e``) took 233.9 CPU minutes and 42.3 minutes on 8 cores from
+       a clean clone, 49.4 CPU minutes more. The targets that test
+       compression adds cost about 6.5 CPU minutes of that: the top-level
+       tests about 125 s, the model check and cross-check about 30 s, the
+       longer scan host testbench about 95 s, the new proof less the faster
+       root proof about 50 s and the four mutant rows 93 s. The rest is in
+       existing targets whose builds hold the larger host, among them
+       ``test-scan-net`` (962 CPU s) and mutant M11 (a 64-node scan network
+       at -O1, 1,043 CPU s), and in the load of the machine, on which one
+       proof job of other work ran during part of the test stage. It was
+       measured once.
    * - CI time on 2 cores
-     - CI asks for at most 60 minutes on 2 cores. The last 2-core run
-       measured to its end, of the earlier commit ``7d0289c``, took 56.4
-       minutes and 102.6 CPU minutes on a machine on which lint ran in 25 s,
-       against 44 s on the machine of the 8-core run. The final code of
-       release 1.1 was not measured on 2 cores to its end. Its one 2-core
-       run, beside a 6-core run on the other cores, was stopped after 60
-       minutes because the two runs slowed each other.
+     - A release must keep the whole ``.ci/run`` under 90 minutes on 2
+       cores. The run of release 1.2 alone on 2 cores was not measured to
+       its end. Release 1.1's last 2-core figure, of an earlier commit on a
+       faster machine, is 56.4 minutes and 102.6 CPU minutes.
    * - Time of lint, elab and test
-     - The requirements aim at 10 minutes. They took 16.6 minutes on 8
-       cores.
+     - The requirements aim at 10 minutes. They took 25.4 minutes on 8
+       cores in the CI run of release 1.2.
 
 Weaknesses
 ----------
