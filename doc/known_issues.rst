@@ -46,9 +46,15 @@ it.
        measured once.
    * - CI time on 2 cores
      - A release must keep the whole ``.ci/run`` under 90 minutes on 2
-       cores. The run of release 1.2 alone on 2 cores was not measured to
-       its end. Release 1.1's last 2-core figure, of an earlier commit on a
-       faster machine, is 56.4 minutes and 102.6 CPU minutes.
+       cores. Release 1.2 misses it. Its run alone on the machine with
+       ``taskset -c 0,1`` (commit ``4be62df``) passed lint (31 s), elab
+       (3 s), test (74.3 minutes, 138.8 CPU minutes), coverage (4.3
+       minutes) and formal (8.4 minutes), and was stopped early in the
+       mutants stage, 90 minutes after it began. The mutants took 10.4
+       minutes on 8 cores, so the whole run would take about 100 to 110
+       minutes on 2 cores. Release 1.1's last 2-core figure, 56.4 minutes,
+       is of an earlier commit on a faster machine, on which the same lint
+       took 25 s against 44 s here. The test stage is most of the time.
    * - Time of lint, elab and test
      - The requirements aim at 10 minutes. They took 25.4 minutes on 8
        cores in the CI run of release 1.2.

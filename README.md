@@ -126,20 +126,20 @@ found with `git log -L` where the text stands more than once.
 
 | Stage | 8 cores, wall | 8 cores, CPU | 2 cores, wall |
 |---|---|---|---|
-| `make lint` | 42 s | 42 s | not measured |
-| `make elab` | 3 s | 3 s | not measured |
-| `make test` | 24.6 min | 155.6 min | not measured |
-| `make coverage` | 3.7 min | 6.0 min | not measured |
-| `make formal` | 2.9 min | 17.3 min | not measured |
-| `make mutants` (51 rows run) | 10.4 min | 54.0 min | not measured |
-| whole `.ci/run` | 42.3 min | 233.9 min | not measured |
+| `make lint` | 42 s | 42 s | 31 s |
+| `make elab` | 3 s | 3 s | 3 s |
+| `make test` | 24.6 min | 155.6 min | 74.3 min |
+| `make coverage` | 3.7 min | 6.0 min | 4.3 min |
+| `make formal` | 2.9 min | 17.3 min | 8.4 min |
+| `make mutants` (51 rows run) | 10.4 min | 54.0 min | stopped |
+| whole `.ci/run` | 42.3 min | 233.9 min | over 90 min |
 
 The 8-core figures come from one run of commit `fb1cc9e` from a clean clone
 with an empty `HOME` and compiler cache
 (`HOME=$(mktemp -d) CI=true bash -c 'time bash .ci/run'`), which passed
 1,093 test cases, 43 proofs and covers, 51 mutant rows and the coverage
 check. After it only documents and the file list of a hand-run mutant proof
-changed. The whole run of release 1.2 on 2 cores was not measured to its end. The known issues say what CI misses.
+changed. The 2-core column is one run of commit `4be62df` alone on the machine with `taskset -c 0,1`, which passed every stage before the mutants and was stopped in the mutants stage at 90 minutes. The known issues say what CI misses.
 
 ## Measured results
 
