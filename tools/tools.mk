@@ -15,12 +15,13 @@ EQUIVALENCE := eqcheck
 # on 8, against 115 on one thread.
 SIM_THREADS ?= 1
 
-# Threads of the simulator's compile before each run. Poppy builds on a thread per
-# core by default, which costs CPU time on a large machine. On 8 cores at a load of
-# about 20, flight_software of configuration 11 took 211 CPU seconds on two build
-# threads and 189 on one, against 309 by default at a lower load. One thread kept
-# its wall time past 300 s there, the limit of a simulation, so two are used.
-SIM_BUILD_THREADS ?= 2
+# Threads of the simulator's builds. Poppy compiles the design before each run in a
+# few seconds (6 CPU seconds for configuration 11) and goes on compiling on these
+# threads during the run, whose user time then exceeds its wall time. Side by side
+# at a load of about 20, mem_boot_load_time of configuration 11 took 97 CPU seconds
+# on one build thread against 128 on two, in the same wall time, and
+# compress_64_nodes of configuration 3 took 32 against 36.
+SIM_BUILD_THREADS ?= 1
 SIM_THREAD_ARGS = --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS)
 
 # Run a testbench in the simulator: file list, C sources, top, seed, plusargs
