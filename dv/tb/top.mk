@@ -70,10 +70,10 @@ top_parts = $(foreach part,$(wordlist 1,$(words $($(1)$(2))),$(shell seq 1 $(TOP
 top_part_tests = $(foreach index,$(shell seq $(2) $(TOP_PARTS) $(words $(1))),$(word $(index),$(1)))
 top_needs = $(if $(filter $(1),$(TOP_SIM_CFGS)),build-top-harness,build-top-cfg$(1))
 
-# The simulator compiles a 512-macro configuration on several threads and kept
-# two to four cores busy on an idle machine, so each part of those
-# configurations holds three job slots. With one slot a run took 300 s on a
-# fully loaded machine, the limit of one simulation, against 110 s alone.
+# A 512-macro run takes one core for up to about 200 s of the 300 s that one
+# simulation may take, so each part of those configurations holds three job
+# slots and leaves the machine room around it. With one slot and two build
+# threads a run took 300 s on a fully loaded machine, against 110 s alone.
 TOP_WIDE_CFGS := 6 11
 TEST_WEIGHTS += $(foreach n,$(TOP_WIDE_CFGS),$(foreach part,$(call top_parts,TOP_TESTS_CFG,$(n),test-top) \
   $(call top_parts,MEM_TESTS_CFG,$(n),test-mem),$(part)=3))
