@@ -13,6 +13,13 @@ report no cases; a build that fails counts as one failed case and fails the
 targets that need it without running them. Every make started here shares
 one job server with --jobs slots, so the builds of the model's C++ and the
 test runs together never use more than --jobs cores.
+
+Targets start in queue order, which should put the longest first. A target
+that holds several slots waits for them at the head of the queue. While it
+waits, a slot that it cannot use yet is lent to the last ready one-slot
+target of the queue, the shortest, so no core stays idle behind a long target.
+Lending stops once the slots that have come free and those lent out would
+start it, so it starts at most one short target late.
 """
 
 import argparse
@@ -138,6 +145,8 @@ class Runner:
         self.failures = []
         self.times = []
         self.cpu = 0.0
+        self.used = 0
+        self.lent = {}
 
     def limit(self, target, build):
         default = self.args.build_timeout if build else self.args.timeout
@@ -189,38 +198,62 @@ class Runner:
                 return None
         return True
 
+    def weight(self, target):
+        return min(self.weights.get(target, 1), self.args.jobs)
+
+    def choose(self, queue):
+        """Take the next target to start from the queue, or None to wait"""
+        head = None
+        for index, target in enumerate(queue):
+            state = self.ready(target)
+            if state is None:
+                queue.pop(index)
+                self.failed += 1
+                self.failures.append(f"{target}: not run, its build failed")
+                print(f"{target}: not run, its build failed", flush=True)
+                self.lock.notify_all()
+                return self.choose(queue)
+            if state:
+                head = target
+                break
+        if head is None:
+            return None
+        free = self.args.jobs - self.used
+        if self.weight(head) <= free:
+            self.lent.clear()
+            queue.remove(head)
+            return head
+
+        # Lend a free slot to the shortest ready target while the head cannot start
+        if free and free + sum(self.lent.values()) < self.weight(head):
+            for target in reversed(queue):
+                if target != head and self.weight(target) == 1 and self.ready(target):
+                    queue.remove(target)
+                    self.lent[target] = 1
+                    return target
+        return None
+
     def worker(self, queue, jobs):
         while True:
             with self.lock:
                 while True:
                     if not queue:
                         return
-                    choice = None
-                    for index, target in enumerate(queue):
-                        state = self.ready(target)
-                        if state is None:
-                            queue.pop(index)
-                            self.failed += 1
-                            self.failures.append(f"{target}: not run, its build failed")
-                            print(f"{target}: not run, its build failed", flush=True)
-                            self.lock.notify_all()
-                            break
-                        if state:
-                            choice = queue.pop(index)
-                            break
-                    else:
-                        self.lock.wait()
-                        continue
+                    choice = self.choose(queue)
                     if choice is not None:
                         break
+                    self.lock.wait()
+                weight = self.weight(choice)
+                self.used += weight
             build = choice in self.builds
             log_path = os.path.join(self.args.log_dir, choice + ".make.log")
-            weight = min(self.weights.get(choice, 1), self.args.jobs)
             code, seconds, cpu = run_make(choice, log_path, self.limit(choice, build), jobs,
                                           weight)
             with self.lock:
                 self.report(choice, code, log_path, seconds, cpu, build)
                 self.done[choice] = code == 0
+                self.used -= weight
+                self.lent.pop(choice, None)
                 self.lock.notify_all()
 
     def run(self, targets):
