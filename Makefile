@@ -46,13 +46,23 @@ VERILATOR_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(BUILD_JOBS))
 # Optimization of the C++ that Verilator generates. Constructors and initial blocks
 # run once, so only the hot code is optimized.
 VERILATOR_OPT_FAST ?= -O1
-verilator_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)"
+verilator_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)$(if $(filter -O0,$(1)), \
+  VM_PARALLEL_BUILDS=0)"
 VERILATOR_OPT = $(call verilator_opt,$(VERILATOR_OPT_FAST))
+
+# An unoptimized build compiles its generated C++ as one file. Each file of a split
+# build loads the 90 MB precompiled header and compiles the inline code of the
+# runtime headers again, which cost more than the design itself: the packet
+# testbench took 65 CPU seconds as one file against 125 split into 43, and the
+# 4-node scan network 69 against 190 in 47. An optimized build stays split,
+# because one file would optimize its constructors as well: the default top
+# took more than 440 CPU seconds as one file against 167 split.
 
 # Testbenches whose cases run in seconds are not optimized at all, because their
 # runs cost far less than compiling their generated C++ at -O1. The mutant copies
-# build with the same options, to hit the compiler cache, except the rows of
-# MUTANT_ROW_ARGS in dv/mutants/mutants.mk.
+# build with the same options, so that they hit the compiler cache for the runtime
+# library and, in a split build, for every file that their mutant leaves alone,
+# except the rows of MUTANT_ROW_ARGS in dv/mutants/mutants.mk.
 SHORT_RUN_OPT ?= -O0
 VERILATOR_OPT_SHORT = $(call verilator_opt,$(SHORT_RUN_OPT)) $(SHORT_RUN_UNROLL)
 
