@@ -26,4 +26,5 @@ rtl/net/cpn_host_log.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
 rtl/net/cpn_scan_host.sv
+dv/formal/scan_bus_stimulus.svh
 dv/formal/scan_capture_host.sv

@@ -1,5 +1,7 @@
 // Shift and capture of one node and its scan host
 
+`include "scan_bus_stimulus.svh"
+
 module scan_capture_host
   import cpn_pkg::*;
 (
@@ -11,18 +13,8 @@ module scan_capture_host
     input logic         [MAX_CHANNELS-1:0] scan_out
 );
 
-  // Host 1 of two on an 8-bit bus, two channels, one log entry
-  localparam cpn_cfg_t CFG = '{
-      build: BUILD_GROUND,
-      num_nodes: 2,
-      bus_width: 8,
-      channels: 2,
-      log_depth: 1,
-      num_macros: CPN_CFG_DEFAULT.num_macros,
-      geom: CPN_CFG_DEFAULT.geom,
-      macro_type: CPN_CFG_DEFAULT.macro_type,
-      idcode: CPN_CFG_DEFAULT.idcode
-  };
+  // Host 1 of two
+  localparam cpn_cfg_t CFG = scan_net_cfg(2);
   localparam int unsigned INDEX = 1;
 
   cpn_net_bus_t                            bus_out;
@@ -37,7 +29,8 @@ module scan_capture_host
   logic            [             1:0][4:0] log_count;
   logic                                    lbist_busy;
 
-  logic                                    started = 1'b0;
+  logic                                    started;
+  logic                                    quiet;
   logic            [             4:0]      gap_left;
   cpn_net_marker_t                         marker;
   logic                                    shifted;
@@ -91,11 +84,13 @@ module scan_capture_host
   );
 
   // Start in reset; rst_n may fall again at any cycle
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  scan_reset #(
+      .ONCE(1'b0)
+  ) u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started)
+  );
 
   // The root sends nothing for C + K cycles after a capture marker, where C is
   // this node's window under the configuration in force, and for K after an
@@ -104,19 +99,17 @@ module scan_capture_host
   // while a run is going on.
   assign marker = cpn_net_marker_t'(bus_in.payload[$bits(cpn_net_marker_t)-1:0]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_left <= '0;
-    end else if (bus_in.kind == NET_MARKER) begin
-      if (marker.pattern_abort || !cfg.active) gap_left <= 5'(CAPTURE_MARGIN);
-      else gap_left <= 5'(cfg.capture_minus1) + 5'd1 + 5'(CAPTURE_MARGIN);
-    end else if (gap_left != '0) begin
-      gap_left <= gap_left - 5'd1;
-    end
-  end
+  scan_marker_gap u_gap (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bus     (bus_in),
+      .cfg     (cfg),
+      .quiet   (quiet),
+      .gap_left(gap_left)
+  );
 
   always_comb begin
-    if (rst_n && gap_left != '0) assume (bus_in.kind == NET_IDLE);
+    if (rst_n && quiet) assume (bus_in.kind == NET_IDLE);
   end
 
   // Never shift while the capture window is open

@@ -1,5 +1,7 @@
 // Decompressor inputs of a compressed scan host
 
+`include "scan_bus_stimulus.svh"
+
 module scan_decompress
   import cpn_pkg::*;
 (
@@ -16,18 +18,8 @@ module scan_decompress
     input logic [             1:0] inputs_log2
 );
 
-  // One node on an 8-bit bus, two channels, one log entry
-  localparam cpn_cfg_t CFG = '{
-      build: BUILD_GROUND,
-      num_nodes: 1,
-      bus_width: 8,
-      channels: 2,
-      log_depth: 1,
-      num_macros: CPN_CFG_DEFAULT.num_macros,
-      geom: CPN_CFG_DEFAULT.geom,
-      macro_type: CPN_CFG_DEFAULT.macro_type,
-      idcode: CPN_CFG_DEFAULT.idcode
-  };
+  // One node
+  localparam cpn_cfg_t CFG = scan_net_cfg(1);
   localparam int unsigned B = 8;
   localparam int unsigned CONFIG_WORDS = 5;
 
@@ -40,14 +32,9 @@ module scan_decompress
   logic                                    pkt_valid;
   logic                                    pkt_ready;
   cpn_pkt_beat_t                           pkt;
-  logic            [   PATTERN_W-1:0]      logs_done;
   logic                                    net_partial;
   logic                                    net_any_active;
   logic                                    net_drained;
-  logic                                    net_lbist_run;
-  logic                                    lbist_refuse;
-  logic                                    done_valid;
-  logic            [   MAX_NODES-1:0]      done_map;
   cpn_net_bus_t                            root_bus;
   cpn_net_bus_t                            host_bus;
   cpn_node_cfg_t                           cfg;
@@ -62,7 +49,7 @@ module scan_decompress
   logic                                    lbist_busy;
 
   // Stimulus
-  logic                                    started = 1'b0;
+  logic                                    started;
   logic            [            14:0]      choice;
   logic            [            14:0]      choice_q;
   logic            [             3:0]      frames;
@@ -73,10 +60,7 @@ module scan_decompress
   logic            [MAX_CHANNELS-1:0]      used_channels;
   logic                                    config_sent;
   logic            [             2:0]      config_word;
-  logic                                    in_packet;
-  logic                                    stalled;
-  logic                                    held_eop;
-  logic            [      WORD_W-1:0]      held_word;
+  logic            [      WORD_W-1:0]      config_data;
   logic            [             6:0]      pattern_length;
   logic            [             1:0]      word_count;
   logic            [             1:0]      word_in_pattern;
@@ -117,32 +101,23 @@ module scan_decompress
   logic                                    carried;
   logic                                    skipped;
 
-  // Root, node and host. The merger is left out, as in scan_delivery: with
-  // compare off no host logs, so it is taken to finish every pattern at once.
-  cpn_net_root #(
+  // Root, node and host. With compare off no host logs, so the merger is
+  // taken to finish every pattern at once, as in scan_delivery.
+  scan_bus_root #(
       .CFG(CFG)
-  ) u_root (
+  ) u_bus_root (
       .clk           (clk),
       .rst_n         (rst_n),
       .pkt_valid     (pkt_valid),
       .pkt_ready     (pkt_ready),
       .pkt           (pkt),
       .abort_pattern (1'b0),
-      .logs_done     (logs_done),
-      .bus_out       (root_bus),
+      .logs_behind   (1'b0),
+      .bus           (root_bus),
       .net_partial   (net_partial),
       .net_any_active(net_any_active),
-      .net_drained   (net_drained),
-      .busy_any      (1'b0),
-      .lbist_reading (1'b0),
-      .net_lbist_run (net_lbist_run),
-      .lbist_refuse  (lbist_refuse),
-      .done_valid    (done_valid),
-      .done_ready    (1'b1),
-      .done_map      (done_map)
+      .net_drained   (net_drained)
   );
-
-  assign logs_done = u_root.pattern;
 
   cpn_node #(
       .INDEX(0)
@@ -177,13 +152,11 @@ module scan_decompress
   );
 
   // Reset once, at the start
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started)
-      assume (!rst_n);
-      else assume (rst_n);
-  end
+  scan_reset u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started)
+  );
 
   // Hold the solver's configuration for the run: any d, chains of one or two
   // bits, one or two channels, any slot offset, compare off and windows of
@@ -212,48 +185,31 @@ module scan_decompress
 
   // Send one CONFIG for node 0, then STREAM packets of any length and data
   always_comb begin
-    pkt = '0;
-    pkt.desc.ptype = config_sent ? PKT_STREAM : PKT_CONFIG;
-    pkt.desc.length = config_sent ? LEN_W'(1) : LEN_W'(CONFIG_WORDS);
-    pkt.sop = !in_packet;
-    pkt.eop = config_sent ? (stalled ? held_eop : pkt_eop) : (config_word == 3'(CONFIG_WORDS - 1));
-    pkt.data = stalled ? held_word : pkt_word;
-    if (!config_sent) begin
-      case (config_word)
-        3'd0: pkt.data = {1'b1, 15'd0, 13'd0, frames_minus1};
-        3'd1: pkt.data = 32'(frame_width);
-        3'd2: pkt.data = {3'd0, 9'd0, offset, 1'b0, 4'd0, channels_minus1, 1'b0, 1'b1, 2'd0, 6'd0};
-        3'd3: pkt.data = {9'd0, inputs_log2, 1'b1, 4'd0, 15'd0, length_minus1};
-        default: pkt.data = 32'h3;
-      endcase
-    end
+    case (config_word)
+      3'd0: config_data = {1'b1, 15'd0, 13'd0, frames_minus1};
+      3'd1: config_data = 32'(frame_width);
+      3'd2: config_data = {3'd0, 9'd0, offset, 1'b0, 4'd0, channels_minus1, 1'b0, 1'b1, 2'd0, 6'd0};
+      3'd3: config_data = {9'd0, inputs_log2, 1'b1, 4'd0, 15'd0, length_minus1};
+      default: config_data = 32'h3;
+    endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      config_sent <= 1'b0;
-      config_word <= '0;
-      in_packet <= 1'b0;
-      stalled <= 1'b0;
-      held_eop <= 1'b0;
-      held_word <= '0;
-    end else begin
-      stalled   <= pkt_valid && !pkt_ready;
-      held_eop  <= pkt.eop;
-      held_word <= pkt.data;
-      if (pkt_valid && pkt_ready) begin
-        in_packet <= !pkt.eop;
-        if (!config_sent) begin
-          config_word <= config_word + 3'd1;
-          if (pkt.eop) config_sent <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Offer a word in every cycle, but start a STREAM only once the node is
-  // active, as the dispatcher does
-  assign pkt_valid  = !config_sent || in_packet || net_any_active;
+  scan_config_stream #(
+      .CONFIG_WORDS(CONFIG_WORDS),
+      .HOLD_DATA   (1'b1)
+  ) u_source (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pkt_ready     (pkt_ready),
+      .net_any_active(net_any_active),
+      .config_data   (config_data),
+      .stream_eop    (pkt_eop),
+      .stream_data   (pkt_word),
+      .pkt_valid     (pkt_valid),
+      .pkt           (pkt),
+      .config_sent   (config_sent),
+      .config_word   (config_word)
+  );
 
   // Keep the bits of the first two patterns as sent, pattern bit f F + i
   // being frame bit i of frame f

@@ -33,4 +33,5 @@ rtl/net/cpn_lbist.sv
 rtl/net/cpn_scan_host.sv
 rtl/net/cpn_lbist_root.sv
 rtl/net/cpn_net_root.sv
+dv/formal/scan_bus_stimulus.svh
 dv/formal/scan_delivery.sv

@@ -1,5 +1,7 @@
 // Scan bit delivery of the scan network
 
+`include "scan_bus_stimulus.svh"
+
 module scan_delivery
   import cpn_pkg::*;
 (
@@ -21,18 +23,8 @@ module scan_delivery
     input logic          [             4:0] tracked_bit
 );
 
-  // Two nodes on an 8-bit bus, two channels, one log entry
-  localparam cpn_cfg_t CFG = '{
-      build: BUILD_GROUND,
-      num_nodes: 2,
-      bus_width: 8,
-      channels: 2,
-      log_depth: 1,
-      num_macros: CPN_CFG_DEFAULT.num_macros,
-      geom: CPN_CFG_DEFAULT.geom,
-      macro_type: CPN_CFG_DEFAULT.macro_type,
-      idcode: CPN_CFG_DEFAULT.idcode
-  };
+  // Two nodes
+  localparam cpn_cfg_t CFG = scan_net_cfg(2);
   localparam int unsigned N = 2;
   localparam int unsigned B = 8;
   localparam int unsigned CONFIG_WORDS = 8;
@@ -40,15 +32,10 @@ module scan_delivery
 
   logic                                  pkt_valid;
   logic                                  pkt_ready;
-  logic              [    PATTERN_W-1:0] logs_done;
   cpn_pkt_beat_t                         pkt;
   logic                                  net_partial;
   logic                                  net_any_active;
   logic                                  net_drained;
-  logic                                  net_lbist_run;
-  logic                                  lbist_refuse;
-  logic                                  done_valid;
-  logic              [    MAX_NODES-1:0] done_map;
   logic                                  lbist_busy        [N];
   cpn_net_bus_t                          chain             [N+1];
   cpn_node_cfg_t                         node_cfg          [N];
@@ -62,14 +49,13 @@ module scan_delivery
   logic              [ MAX_CHANNELS-1:0] scan_ce           [N];
   logic              [ MAX_CHANNELS-1:0] scan_out          [N];
 
-  logic                                  started = 1'b0;
+  logic                                  started;
   logic              [             34:0] choice;
   logic              [             34:0] choice_q;
   logic                                  config_sent;
-  logic              [              3:0] config_word;
-  logic                                  in_packet;
-  logic                                  stalled;
-  logic                                  held_eop;
+  logic              [              2:0] config_word;
+  logic              [       WORD_W-1:0] config_data;
+  logic              [       WORD_W-1:0] stream_data;
   logic              [              5:0] pattern_bits;
   logic              [              1:0] pattern_words;
   logic              [              1:0] word_in_pattern;
@@ -92,33 +78,24 @@ module scan_delivery
   assign scan_out[0] = scan_out_0;
   assign scan_out[1] = scan_out_1;
 
-  // Root, nodes and hosts of the network. The merger is left out: with
-  // compare off no host logs anything, and the merger only paces the root,
-  // so it is taken to finish every pattern at once.
-  cpn_net_root #(
+  // Root, nodes and hosts of the network. With compare off no host logs
+  // anything, and the merger only paces the root, so it is taken to finish
+  // every pattern at once.
+  scan_bus_root #(
       .CFG(CFG)
-  ) u_root (
+  ) u_bus_root (
       .clk           (clk),
       .rst_n         (rst_n),
       .pkt_valid     (pkt_valid),
       .pkt_ready     (pkt_ready),
       .pkt           (pkt),
       .abort_pattern (1'b0),
-      .logs_done     (logs_done),
-      .bus_out       (chain[0]),
+      .logs_behind   (1'b0),
+      .bus           (chain[0]),
       .net_partial   (net_partial),
       .net_any_active(net_any_active),
-      .net_drained   (net_drained),
-      .busy_any      (1'b0),
-      .lbist_reading (1'b0),
-      .net_lbist_run (net_lbist_run),
-      .lbist_refuse  (lbist_refuse),
-      .done_valid    (done_valid),
-      .done_ready    (1'b1),
-      .done_map      (done_map)
+      .net_drained   (net_drained)
   );
-
-  assign logs_done = u_root.pattern;
 
   for (genvar k = 0; k < N; k++) begin : g_node
     cpn_node #(
@@ -155,12 +132,11 @@ module scan_delivery
   end
 
   // Reset once, at the start
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
-  end
+  scan_reset u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started)
+  );
 
   // Hold the solver's choice of configuration and tracked bit for the run:
   // P of 2 frames, F of 8 to 12 bits, host 0 with one channel and host 1
@@ -195,49 +171,33 @@ module scan_delivery
 
   // Send one CONFIG naming both nodes, then STREAM packets of any length
   always_comb begin
-    pkt = '0;
-    pkt.desc.ptype = config_sent ? PKT_STREAM : PKT_CONFIG;
-    pkt.desc.length = config_sent ? LEN_W'(1) : LEN_W'(CONFIG_WORDS);
-    pkt.sop = !in_packet;
-    pkt.eop = config_sent ? (stalled ? held_eop : pkt_eop) : (config_word == 4'(CONFIG_WORDS - 1));
-    pkt.data = tracked_word ? WORD_W'(1) << tracked_index[4:0] : '0;
-    if (!config_sent) begin
-      case (config_word)
-        4'd0: pkt.data = {1'b1, 15'd0, 16'(frames)};
-        4'd1: pkt.data = 32'(frame_bits);
-        4'd2: pkt.data = {3'd0, 13'(offset_0), 1'b0, 5'd0, 1'b0, 1'b1, 2'd0, 6'd0};
-        4'd3: pkt.data = {12'd0, 4'(capture_0), 16'(length_0)};
-        4'd4: pkt.data = 32'h1;
-        4'd5: pkt.data = {3'd0, 13'(offset_1), 1'b0, 5'd1, 1'b0, 1'b1, 2'd0, 6'd1};
-        4'd6: pkt.data = {12'd0, 4'(capture_1), 16'(length_1)};
-        default: pkt.data = 32'h3;
-      endcase
-    end
+    case (config_word)
+      3'd0: config_data = {1'b1, 15'd0, 16'(frames)};
+      3'd1: config_data = 32'(frame_bits);
+      3'd2: config_data = {3'd0, 13'(offset_0), 1'b0, 5'd0, 1'b0, 1'b1, 2'd0, 6'd0};
+      3'd3: config_data = {12'd0, 4'(capture_0), 16'(length_0)};
+      3'd4: config_data = 32'h1;
+      3'd5: config_data = {3'd0, 13'(offset_1), 1'b0, 5'd1, 1'b0, 1'b1, 2'd0, 6'd1};
+      3'd6: config_data = {12'd0, 4'(capture_1), 16'(length_1)};
+      default: config_data = 32'h3;
+    endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      config_sent <= 1'b0;
-      config_word <= '0;
-      in_packet <= 1'b0;
-      stalled <= 1'b0;
-      held_eop <= 1'b0;
-    end else begin
-      stalled <= pkt_valid && !pkt_ready;
-      held_eop <= pkt.eop;
-      if (pkt_valid && pkt_ready) begin
-        in_packet <= !pkt.eop;
-        if (!config_sent) begin
-          config_word <= config_word + 4'd1;
-          if (pkt.eop) config_sent <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Offer a word in every cycle, so that the network runs at full rate, but
-  // start a STREAM only once a node is active, as the dispatcher does
-  assign pkt_valid = !config_sent || in_packet || net_any_active;
+  scan_config_stream #(
+      .CONFIG_WORDS(CONFIG_WORDS)
+  ) u_source (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pkt_ready     (pkt_ready),
+      .net_any_active(net_any_active),
+      .config_data   (config_data),
+      .stream_eop    (pkt_eop),
+      .stream_data   (stream_data),
+      .pkt_valid     (pkt_valid),
+      .pkt           (pkt),
+      .config_sent   (config_sent),
+      .config_word   (config_word)
+  );
 
   // Send a single one, at the tracked bit, among zeros. The network moves
   // payload bits without reading them, so this stands for any data, and a
@@ -247,6 +207,7 @@ module scan_delivery
   assign tracked_index = 6'(tracked_frame) * 6'(frame_bits) + 6'(tracked_bit);
   assign tracked_word = config_sent && pattern_sent == tracked_pattern &&
       word_in_pattern == 2'(tracked_index >> 5);
+  assign stream_data = tracked_word ? WORD_W'(1) << tracked_index[4:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -29,4 +29,5 @@ rtl/common/cpn_tmr_reg.sv
 rtl/net/cpn_node.sv
 rtl/net/cpn_lbist_root.sv
 rtl/net/cpn_net_root.sv
+dv/formal/scan_bus_stimulus.svh
 dv/formal/scan_gap.sv

@@ -1,5 +1,7 @@
 // Quiet bus after each marker at every node of the scan network
 
+`include "scan_bus_stimulus.svh"
+
 module scan_gap
   import cpn_pkg::*;
 (
@@ -10,18 +12,8 @@ module scan_gap
     input logic                             logs_behind
 );
 
-  // Two nodes on an 8-bit bus, two channels, one log entry
-  localparam cpn_cfg_t CFG = '{
-      build: BUILD_GROUND,
-      num_nodes: 2,
-      bus_width: 8,
-      channels: 2,
-      log_depth: 1,
-      num_macros: CPN_CFG_DEFAULT.num_macros,
-      geom: CPN_CFG_DEFAULT.geom,
-      macro_type: CPN_CFG_DEFAULT.macro_type,
-      idcode: CPN_CFG_DEFAULT.idcode
-  };
+  // Two nodes
+  localparam cpn_cfg_t CFG = scan_net_cfg(2);
   localparam int unsigned N = 2;
 
   // Run-time sizes are kept small so that patterns end within the proof's reach
@@ -29,21 +21,17 @@ module scan_gap
 
   logic                                  pkt_valid;
   logic                                  pkt_ready;
-  logic              [    PATTERN_W-1:0] logs_done;
   logic                                  net_partial;
   logic                                  net_any_active;
   logic                                  net_drained;
-  logic                                  net_lbist_run;
-  logic                                  lbist_refuse;
-  logic                                  done_valid;
-  logic              [    MAX_NODES-1:0] done_map;
   cpn_net_bus_t                          chain             [N+1];
   cpn_node_cfg_t                         node_cfg          [N];
   logic                                  cfg_disagree      [N];
   cpn_net_marker_t                       marker            [N];
   logic              [              4:0] gap_left          [N];
+  logic              [N-1:0]             quiet;
 
-  logic                                  started = 1'b0;
+  logic                                  started;
   logic                                  in_packet;
   logic                                  stalled;
   cpn_pkt_beat_t                         held;
@@ -55,31 +43,21 @@ module scan_gap
   logic                                  ever_gap = 1'b0;
   logic                                  reset_seen = 1'b0;
 
-  // The merger is left out. In any cycle it may have read every pattern's
-  // logs or be two patterns behind, which holds the root at its next pattern.
-  assign logs_done = logs_behind ? u_root.pattern - PATTERN_W'(2) : u_root.pattern;
-
-  cpn_net_root #(
+  // The merger is free to be two patterns behind in any cycle
+  scan_bus_root #(
       .CFG(CFG)
-  ) u_root (
+  ) u_bus_root (
       .clk           (clk),
       .rst_n         (rst_n),
       .pkt_valid     (pkt_valid),
       .pkt_ready     (pkt_ready),
       .pkt           (pkt),
       .abort_pattern (abort_pattern),
-      .logs_done     (logs_done),
-      .bus_out       (chain[0]),
+      .logs_behind   (logs_behind),
+      .bus           (chain[0]),
       .net_partial   (net_partial),
       .net_any_active(net_any_active),
-      .net_drained   (net_drained),
-      .busy_any      (1'b0),
-      .lbist_reading (1'b0),
-      .net_lbist_run (net_lbist_run),
-      .lbist_refuse  (lbist_refuse),
-      .done_valid    (done_valid),
-      .done_ready    (1'b1),
-      .done_map      (done_map)
+      .net_drained   (net_drained)
   );
 
   for (genvar k = 0; k < N; k++) begin : g_node
@@ -96,11 +74,13 @@ module scan_gap
   end
 
   // Start in reset; rst_n may fall again at any cycle
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  scan_reset #(
+      .ONCE(1'b0)
+  ) u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started)
+  );
 
   // Track the dispatcher's packet framing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,19 +147,17 @@ module scan_gap
   for (genvar k = 0; k < N; k++) begin : g_gap
     assign marker[k] = cpn_net_marker_t'(chain[k].payload[$bits(cpn_net_marker_t)-1:0]);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        gap_left[k] <= '0;
-      end else if (chain[k].kind == NET_MARKER) begin
-        if (marker[k].pattern_abort || !node_cfg[k].active) gap_left[k] <= 5'(CAPTURE_MARGIN);
-        else gap_left[k] <= 5'(node_cfg[k].capture_minus1) + 5'd1 + 5'(CAPTURE_MARGIN);
-      end else if (gap_left[k] != '0) begin
-        gap_left[k] <= gap_left[k] - 5'd1;
-      end
-    end
+    scan_marker_gap u_gap (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .bus     (chain[k]),
+        .cfg     (node_cfg[k]),
+        .quiet   (quiet[k]),
+        .gap_left(gap_left[k])
+    );
 
     always_comb begin
-      if (rst_n && gap_left[k] != '0) assert (chain[k].kind == NET_IDLE);
+      if (rst_n && quiet[k]) assert (chain[k].kind == NET_IDLE);
     end
   end
 
