@@ -1,4 +1,5 @@
 # limit: 300
+# cost: prove 1, cover 1
 [tasks]
 prove
 cover

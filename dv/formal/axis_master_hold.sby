@@ -1,4 +1,5 @@
 # limit: 600
+# cost: prove 10, cover 2
 [tasks]
 prove
 cover

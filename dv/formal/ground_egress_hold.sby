@@ -1,4 +1,5 @@
 # limit: 1200
+# cost: prove 59, cover 3
 [tasks]
 prove
 cover

@@ -1,4 +1,5 @@
 # limit: 240
+# cost: prove 50, cover 7
 [tasks]
 prove
 cover

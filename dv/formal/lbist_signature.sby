@@ -1,4 +1,5 @@
 # limit: 120
+# cost: prove 17, cover 5
 [tasks]
 prove
 cover

@@ -1,4 +1,5 @@
 # limit: 600
+# cost: prove 82, cover 33
 # depth: 37 because the FAIL_LOG of a pattern with both hosts failing and both logs full leaves whole by step 36 at full rate (through the marker delay, the size and emit walkers and the read pipeline), so every word of it is checked; the job logs one pattern, and backpressure is checked only within the bound
 [tasks]
 prove

@@ -1,4 +1,5 @@
 # limit: 120
+# cost: prove 8, cover 2
 [tasks]
 prove
 cover

@@ -1,4 +1,5 @@
 # limit: 300
+# cost: prove 74, cover 2
 [tasks]
 prove
 cover

@@ -1,4 +1,5 @@
 # limit: 300
+# cost: prove 38, cover 3
 [tasks]
 prove
 cover

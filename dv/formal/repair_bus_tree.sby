@@ -1,4 +1,5 @@
 # limit: 600
+# cost: prove 52, cover 7
 [tasks]
 prove
 cover

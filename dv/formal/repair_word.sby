@@ -1,4 +1,5 @@
 # limit: 300
+# cost: prove 16, cover 7
 [tasks]
 prove
 cover

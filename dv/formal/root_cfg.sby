@@ -1,4 +1,5 @@
 # limit: 300
+# cost: prove 11, cover 4
 [tasks]
 prove
 cover

@@ -10,7 +10,10 @@ past its limit or cannot start.
 
 Each .sby carries a '# limit: SECONDS' line, the wall-clock limit of each of its
 tasks, and a task in bmc mode also a '# depth: N because ...' line. Each job
-has at least one prove or bmc task and one cover task.
+has at least one prove or bmc task and one cover task. An optional
+'# cost: TASK SECONDS, ...' line gives the CPU seconds that each task took
+when last measured. Tasks start in order of that cost, the longest first, so
+that no long task starts last; a task without one is placed by its limit.
 """
 
 import argparse
@@ -29,19 +32,21 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from run_tests import JobServer  # noqa: E402
 
 LIMIT_LINE = re.compile(r"^#\s*limit:\s*(\d+)\s*$", re.M)
+COST_LINE = re.compile(r"^#\s*cost:\s*(.*)$", re.M)
 DEPTH_LINE = re.compile(r"^#\s*depth:\s*(\d+)\s+because\s+\S", re.M)
 SECTION_LINE = re.compile(r"^\[(\w+)\]\s*$")
 PROVE_MODES = ("prove", "bmc")
 
 
 class Task:
-    def __init__(self, name, command, limit, work, log, error=None):
+    def __init__(self, name, command, limit, work, log, error=None, cost=None):
         self.name = name
         self.command = command
         self.limit = limit
         self.work = work
         self.log = log
         self.error = error
+        self.cost = limit if cost is None else cost
 
 
 def sections(text):
@@ -104,12 +109,21 @@ def sby_tasks(path, out):
     if "bmc" in modes.values() and not DEPTH_LINE.search(text):
         return broken("a bmc task without a '# depth: N because ...' line")
 
+    costs = {}
+    cost_line = COST_LINE.search(text)
+    if cost_line:
+        for item in cost_line.group(1).split(","):
+            words = item.split()
+            if len(words) != 2 or words[0] not in task_names or not words[1].isdigit():
+                return broken(f"cannot read '{item.strip()}' of its '# cost:' line")
+            costs[words[0]] = int(words[1])
+
     tasks = []
     for task in task_names:
         work = os.path.join(work_root, task)
         command = ["sby", "-f", path, task, "-d", work]
         tasks.append(Task(f"{name}.{task}", command, int(limit.group(1)), work,
-                          os.path.join(work_root, f"{task}.log")))
+                          os.path.join(work_root, f"{task}.log"), cost=costs.get(task)))
     return tasks
 
 
@@ -211,7 +225,7 @@ def main():
             print("0 passed, 1 failed", flush=True)
             return 1
 
-    # Collect the tasks, longest limit first
+    # Collect the tasks, costliest first
     tasks = []
     for path in sorted(glob.glob(os.path.join(args.jobs_dir, "*.sby"))):
         tasks += sby_tasks(path, args.out)
@@ -229,7 +243,7 @@ def main():
         print("FAIL formal: no proof to run", flush=True)
         print("0 passed, 1 failed", flush=True)
         return 1
-    tasks.sort(key=lambda task: -task.limit)
+    tasks.sort(key=lambda task: (-task.cost, task.name))
     print(f"Running {len(tasks)} formal tasks on {args.jobs} jobs", flush=True)
 
     jobs = JobServer(args.jobs)

@@ -1,4 +1,5 @@
 # limit: 300
+# cost: prove 4, cover 11
 [tasks]
 prove
 cover

@@ -1,4 +1,5 @@
 # limit: 300
+# cost: bmc 38, cover 29
 # depth: 36 because the last shift of the second pattern at F = 12 falls in cycle 30
 # and its capture window opens by cycle 32 (cover task), with margin for packet ends
 [tasks]
