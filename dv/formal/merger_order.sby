@@ -1,6 +1,8 @@
 # limit: 600
 # cost: prove 82, cover 33
 # depth: 37 because the FAIL_LOG of a pattern with both hosts failing and both logs full leaves whole by step 36 at full rate (through the marker delay, the size and emit walkers and the read pipeline), so every word of it is checked; the job logs one pattern, and backpressure is checked only within the bound
+# The cover task looks for its covers from step 26 on, the earliest step
+# at which any of them is reached, to spare the checks of the steps before.
 [tasks]
 prove
 cover
@@ -10,6 +12,7 @@ prove: mode bmc
 prove: depth 37
 cover: mode cover
 cover: depth 34
+cover: skip 26
 
 # Bitwuzla checks the 37 steps in about a quarter of Boolector's CPU time (84 s
 # against 323 s), while Boolector reaches the covers in a seventh of Bitwuzla's

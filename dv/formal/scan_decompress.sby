@@ -3,6 +3,8 @@
 # depth: 38 because at full rate the last shift of the second pattern at P F = 60 bits
 # (eight bus words) is checked in step 36 (cover task), and two more steps check that
 # the register then keeps its value
+# The cover task looks for its covers from step 15 on, the earliest step
+# at which any of them is reached, to spare the checks of the steps before.
 [tasks]
 bmc
 cover
@@ -12,6 +14,7 @@ bmc: mode bmc
 bmc: depth 38
 cover: mode cover
 cover: depth 38
+cover: skip 15
 
 # Bitwuzla checks the 38 steps in less than half of the CPU time of abc bmc3 (75 s
 # against 168 s), and Yices reaches the covers in a quarter of Bitwuzla's

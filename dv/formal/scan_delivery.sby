@@ -2,6 +2,8 @@
 # cost: bmc 38, cover 29
 # depth: 36 because the last shift of the second pattern at F = 12 falls in cycle 30
 # and its capture window opens by cycle 32 (cover task), with margin for packet ends
+# The cover task looks for its covers from step 21 on, the earliest step
+# at which any of them is reached, to spare the checks of the steps before.
 [tasks]
 bmc
 cover
@@ -11,6 +13,7 @@ bmc: mode bmc
 bmc: depth 36
 cover: mode cover
 cover: depth 36
+cover: skip 21
 
 [engines]
 bmc: abc bmc3

@@ -2,6 +2,8 @@
 # cost: bmc 26, cover 37
 # depth: 24 because the first gap ends at both nodes with a data word, a CONFIG record
 # or an abort marker right behind it by cycle 22 (cover task)
+# The cover task looks for its covers from step 17 on, the earliest step
+# at which any of them is reached, to spare the checks of the steps before.
 [tasks]
 bmc
 cover
@@ -11,6 +13,7 @@ bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 26
+cover: skip 17
 
 [engines]
 bmc: abc bmc3
