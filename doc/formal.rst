@@ -60,6 +60,20 @@ configuration, the index of a tracked bit) is a harness input held by an
 assumption, because ``read_slang`` does not turn the ``anyconst`` attribute
 into a constant.
 
+The scan network harnesses (``scan_delivery``, ``scan_gap``,
+``scan_decompress``, ``scan_capture_host`` and ``decompress_inject``) take
+their common stimulus from ``dv/formal/scan_bus_stimulus.svh``, which they
+include and list in ``[files]``. It holds the small network configuration,
+the reset, the root without its merger, the source of one CONFIG followed by
+STREAM packets at full rate, and the quiet time after a marker at one node.
+``scan_gap`` asserts that quiet time and the host proofs assume it, so both
+sides of that contract are the same text.
+
+A job may carry a comment line ``# cost: TASK SECONDS, ...`` with the CPU
+seconds that each task took when last measured. The runner starts the
+costliest task first, so that no long task is left to run alone at the end,
+and places a task without a cost by its limit. The line changes no result.
+
 A harness that needs the PRPG and MISR polynomials, the phase shifter taps
 or the compactor rows imports them from the testbench package
 ``dv/tb/tb_prpg_pkg.sv``, which lists them as the specification gives them,
@@ -451,6 +465,20 @@ with ``make formal FORMAL_ONLY=JOB JOBS=2`` on the same machine, at a load of
        enable) and ``cpn_prpg`` (first used frame stepped from zero)
      - ``compress_care_bits`` (configuration 0), ``compress_flight_stream``
        (configuration 8)
+   * - The same assertions as the row above, at every pattern of a host
+       that takes its words straight from the bus
+     - ``decompress_inject``: ``cpn_scan_host`` with its ``cpn_prpg``
+     - host 1, B = 8, d of 1, 2, 4 and 8, w of 1 and 2, L and P of 1 to 64
+       (so every d with its whole warm-up), F of 8 to 32, slot offsets below
+       32, compare on or off, any window and capture clock enables, any data,
+       idle cycles, capture and abort markers, reset at any cycle
+     - unbounded (k-induction of 6 steps)
+     - smtbmc yices
+     - 18 s, 12 CPU s; cover 77 s, 49 CPU s (``make formal JOBS=3`` at a
+       load of about 20)
+     - pass
+     - as above
+     - as above
 
 The jobs below read the host's PRPG, which moved into ``cpn_prpg``, or the
 log's compacted flag, which ``merger_order`` ties to zero. Their proofs are
@@ -485,6 +513,62 @@ compressed hosts. Each job passed with these times.
      - 91 s, 93 CPU s
      - 37 s, 38 CPU s
      - 5
+
+Run time of the stage
+---------------------
+
+The runner starts the task with the largest ``# cost:`` first, so the
+longest proofs run beside the short ones rather than after them. The cover
+tasks of ``scan_gap``, ``scan_delivery``, ``scan_decompress`` and
+``merger_order`` skip the steps before the first step at which any of their
+covers is reached (17, 21, 15 and 26), and still must reach every cover.
+This spared ``scan_gap.cover`` a fifth of its time (33 against 41 CPU
+seconds at a load of about 20).
+
+A run of ``make formal JOBS=3`` on the shared 8-core machine, at a load of
+19 to 23 from other work, passed all 45 tasks in 498 s and 956 CPU seconds.
+The new ``decompress_inject`` took 61 of them. The same run of the 43 tasks
+before these changes, in the CI run of release 1.2 on 8 jobs and a quieter
+machine, took 133 s and 846 CPU seconds. The CPU time of an unchanged task
+rose by up to half under the load (``lbist_signature.prove`` took 26 CPU
+seconds against 17), so the two figures do not compare closely.
+
+The engines below were tried on single tasks at a load of 20 to 27 from
+other work on the 8 cores, and each job kept its engine where no other was
+cheaper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Task
+     - Engine tried
+     - Outcome
+   * - ``merger_order.prove``
+     - smtbmc yices, abc bmc3
+     - Yices was at step 36 of 37 after 8 minutes and ABC at step 34 after
+       6 minutes, against 83 CPU seconds for Bitwuzla. Both were stopped.
+   * - ``scan_decompress.bmc``
+     - smtbmc yices, btor btormc
+     - Yices was at step 28 and btormc at step 24 of 38 after 4 minutes,
+       against 76 CPU seconds for Bitwuzla. Both were stopped.
+   * - ``pkt_rollback.prove``
+     - abc pdr with its outputs joined (``orpos``)
+     - 77 CPU seconds against 74, so the job keeps plain PDR.
+   * - ``scan_gap.cover``
+     - smtbmc boolector
+     - 59 CPU seconds against 41 for Yices.
+   * - ``lbist_run.prove``
+     - abc pdr after ``dc2`` or after ``scorr``
+     - 62 and 58 CPU seconds against 50 for plain PDR.
+   * - ``decompress_inject.cover``
+     - smtbmc boolector, smtbmc bitwuzla
+     - Boolector was stopped after 5 minutes, and Bitwuzla took 133 CPU
+       seconds, against 49 to 57 for Yices.
+   * - ``decompress_inject.prove``
+     - abc pdr
+     - Not closed within its 300 s limit, where a k-induction of 6 steps
+       takes 12 CPU seconds.
 
 What each proof leaves out
 --------------------------
@@ -567,6 +651,44 @@ mask bits, the compactor and backpressure at the root are covered in
 simulation only. The proof reads the register inside ``cpn_prpg``. It lets
 the register clear at the pattern's first word rather than at its first used
 frame, because the design does so and no port can tell the two apart.
+
+``decompress_inject`` drives the host's bus from a model of the root's word
+placement in the harness: each pattern is sent frame by frame in words of B
+bits from bit 0, every word carries the frame position of its bit 0, the
+split and the frames left, and a capture marker follows the pattern's last
+word. The harness collects each slot's input bits from the words as the
+specification's frame rules place them and expects the step at the frame
+whose slot ends in the word. Its lemmas hold the collected bits equal to the
+host's slot register (the two start equal, because neither is reset), the
+register at zero from a pattern's first word until its first used frame, the
+harness's frame counters inside the pattern, the logic BIST idle and every
+capture window closed before the quiet time after its marker ends. They are
+proved with the properties. The compare, the compactor and the log are not
+part of the proof, nor are more than two channels. ABC's PDR did not close
+the proof within the limit.
+
+Two proofs therefore cover the decompressor, and both are kept because
+neither implies the other. On the host, ``decompress_inject`` asserts
+exactly what ``scan_decompress`` asserts: the step of every used frame with
+its d inputs at their stages, from zero at the pattern's first used frame,
+the register kept on every other word or cleared at a pattern's first word,
+shifts on the shift frames only, the phase shifter outputs on the active
+channels, and warm-up frames without clock enable or a change of
+``scan_in``. It does so with no bound and at every pattern, and under
+assumptions that are weaker in every respect but one: its configuration is
+fixed from reset, where that of ``scan_decompress`` switches once, from
+inactive, at the end-of-configuration marker before the first data word.
+It does not show that the root and the node deliver a compressed slot's
+bits, because its words come from the harness. ``scan_delivery`` shows the
+delivery of packet bits to the host's pins, but only for uncompressed hosts,
+P = 2 and patterns of one payload word, while ``scan_decompress`` shows it
+for a compressed host at P up to 6 and patterns of two payload words. A
+copy of ``cpn_prpg.sv`` whose injection stages were one stage higher, a copy
+of ``cpn_scan_host.sv`` that fed the decompressor the slot bits one place
+up, and a copy that stepped the decompressor on shift frames only, each
+placed outside the repository, made ``decompress_inject`` fail at its step
+assertion. The first of these copies also made ``scan_decompress`` fail, in
+step 15.
 
 ``scan_capture_host`` takes the configuration from the node, which a CONFIG
 record on the free bus can set to any value, so its proof covers compressed
