@@ -1,4 +1,5 @@
 # limit: 300
+# cost: prove 4, cover 11
 [tasks]
 prove
 cover
@@ -26,4 +27,5 @@ rtl/net/cpn_host_log.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
 rtl/net/cpn_scan_host.sv
+dv/formal/scan_bus_stimulus.svh
 dv/formal/scan_capture_host.sv
