@@ -9,10 +9,12 @@
 
 #include "cpn_compress.h"
 #include "cpn_harness.h"
+#include "flight_util.h"
 #include "lbist_util.h"
 #include "top_util.h"
 
 using namespace cpn;
+using namespace cpn::flight_test;
 using namespace cpn::lbist_test;
 
 namespace {
@@ -180,40 +182,16 @@ void drain_mailbox_logs(Harness& h, std::map<int, EntryCount>& counts, uint64_t 
   }
 }
 
-// Mailbox CONFIG of the records, followed by the generator and the model
-void mailbox_config(ScanSession& scan, MailboxSource& mailbox, int frames, int frame_bits,
-                    const std::vector<std::pair<int, NodeConfig>>& records) {
+// Mailbox set-up of the cases with mailbox traffic: the mailbox owns the network and takes
+// the results, and a mailbox CONFIG applies the plans
+void mailbox_setup(ScanSession& scan, MailboxSource& mailbox, const std::vector<HostPlan>& plans) {
   Harness& h = scan.h;
-  NetConfig next = scan.gen.config();
-  next.frames = frames;
-  next.frame_bits = std::max(frame_bits, h.cfg().bus_width);
-  next.node.assign(h.cfg().num_nodes, NodeConfig());
-  for (const auto& [k, record] : records) next.node[k] = record;
-  scan.gen.set_config(next);
-  const std::vector<uint32_t> payload = config_payload(frames, frame_bits, true, records);
-  h.check(h.scan().accept_config(payload), "the model refuses the mailbox CONFIG");
-  mailbox.send(PKT_CONFIG, payload);
-}
-
-// The generated stream in mailbox STREAM packets of up to max_words
-void mailbox_stream(ScanSession& scan, MailboxSource& mailbox, size_t max_words) {
-  Harness& h = scan.h;
-  for (size_t position = 0; position < scan.stream.size(); position += max_words) {
-    const size_t size = std::min(max_words, scan.stream.size() - position);
-    std::vector<uint32_t> payload(scan.stream.begin() + position, scan.stream.begin() + position + size);
-    h.check(h.scan().accept_stream(payload), "the model refuses the mailbox STREAM");
-    mailbox.send(PKT_STREAM, payload);
-  }
-  scan.stream.clear();
-}
-
-// Waits for a condition without failing when it does not come
-bool wait_for(Harness& h, const std::function<bool()>& done, uint64_t max_cycles) {
-  for (uint64_t cycle = 0; cycle < max_cycles; ++cycle) {
-    if (done()) return true;
-    h.cycles(1);
-  }
-  return done();
+  mailbox_takes_network(h);
+  int frames = 0;
+  int frame_bits = 0;
+  const auto records = plan_records(scan, plans, frames, frame_bits);
+  h.info("%s; P %d, F %d", describe_plans(plans).c_str(), frames, frame_bits);
+  mailbox_config(scan, mailbox, frames, frame_bits, records);
 }
 
 }  // namespace
@@ -281,18 +259,12 @@ CPN_TEST(compress_flight_stream) {
 CPN_TEST(compress_flight_mailbox) {
   ScanSession scan(h);
   MailboxSource mailbox(h);
-  h.wait_until([&] { return h.repair_ready(); }, 20000, "repair_ready");
-  h.reg_write(REG_CTRL, ctrl_value(true, 16, true, true));
   const std::vector<HostPlan> plans = {
       {0, 2, true, 8, 8, 2},
       {1, 0, true, 6, 8, 4},
       {3, 8, true, 8, 8, 1},
   };
-  int frames = 0;
-  int frame_bits = 0;
-  const auto records = plan_records(scan, plans, frames, frame_bits);
-  h.info("%s; P %d, F %d", describe_plans(plans).c_str(), frames, frame_bits);
-  mailbox_config(scan, mailbox, frames, frame_bits, records);
+  mailbox_setup(scan, mailbox, plans);
 
   std::map<int, EntryCount> counts;
   for (int pattern = 0; pattern < 3; ++pattern) {
@@ -305,8 +277,7 @@ CPN_TEST(compress_flight_mailbox) {
   const uint64_t sticky = read_sticky(h);
   h.check(sticky == h.scan().sticky(), "STICKY reads %016llx, model %016llx", static_cast<unsigned long long>(sticky),
           static_cast<unsigned long long>(h.scan().sticky()));
-  int port_logs = 0;
-  for (const RxPacket& packet : h.responses()) port_logs += packet.header.type == PKT_FAIL_LOG;
+  const int port_logs = count_type(h, PKT_FAIL_LOG);
   h.check(port_logs == 0, "%d FAIL_LOG packets at the port with RESULT_ROUTE at the mailbox", port_logs);
   h.reg_write(REG_CTRL, ctrl_value(true, 16));
 }
@@ -317,17 +288,11 @@ CPN_TEST(compress_flight_mailbox) {
 CPN_TEST(compress_flight_lbist) {
   ScanSession scan(h);
   MailboxSource mailbox(h);
-  h.wait_until([&] { return h.repair_ready(); }, 20000, "repair_ready");
-  h.reg_write(REG_CTRL, ctrl_value(true, 16, true, true));
   const std::vector<HostPlan> plans = {
       {1, 4, true, 8, 9, 3},
       {2, 0, true, 8, 9, 2},
   };
-  int frames = 0;
-  int frame_bits = 0;
-  const auto records = plan_records(scan, plans, frames, frame_bits);
-  h.info("%s; P %d, F %d", describe_plans(plans).c_str(), frames, frame_bits);
-  mailbox_config(scan, mailbox, frames, frame_bits, records);
+  mailbox_setup(scan, mailbox, plans);
 
   std::map<int, EntryCount> counts;
   h.info("a compressed pattern before the run");
@@ -338,10 +303,7 @@ CPN_TEST(compress_flight_lbist) {
   h.info("LBIST through the mailbox at both hosts, result routed to the mailbox");
   LbistRequest request = lbist_request(h, 3, {1, 2});
   const std::vector<uint32_t> signatures = model_signatures(h, request);
-  const std::vector<uint32_t> payload = h.lbist_payload(request);
-  const ScanBench::LbistVerdict verdict = h.scan().accept_lbist(payload, h.cycle());
-  h.check(!verdict.refused, "the model refuses the mailbox LBIST: %s", verdict.reason.c_str());
-  mailbox.send(PKT_LBIST, payload);
+  mailbox_lbist(h, mailbox, h.lbist_payload(request));
   auto packet = mailbox_receive(h);
   if (h.check(packet.has_value() && packet->header.type == PKT_LBIST_RESULT,
               "mailbox response %s, expected the LBIST_RESULT",
@@ -389,11 +351,7 @@ CPN_TEST(compress_flight_reset) {
     h.info("rst_n asserted %s, %lu shifts after the stream started", caught ? "mid-pattern" : "(pattern not caught)",
            static_cast<unsigned long>(h.scan().shifts_seen() - shifts_before));
     h.check(caught, "no partly sent pattern to reset");
-    h.set_rst_n(false);
-    h.cycles(2 + round);
-    h.sender().restart(0);
-    scan.resync();
-    h.set_rst_n(true);
+    reset_and_reopen(h, scan, 2 + round);
 
     // Offer the packets from the first cycle after the release
     h.set_ingress_valid_probability(1.0);

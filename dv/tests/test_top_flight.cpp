@@ -1,11 +1,14 @@
 // Flight port tests
 
+#include <functional>
 #include <set>
 
 #include "cpn_harness.h"
+#include "flight_util.h"
 #include "top_util.h"
 
 using namespace cpn;
+using namespace cpn::flight_test;
 
 namespace {
 
@@ -19,11 +22,6 @@ const std::set<uint32_t>& listed_offsets() {
     return listed;
   }();
   return offsets;
-}
-
-void clear_counters(Harness& h) {
-  for (int cause = CAUSE_HEADER; cause <= CAUSE_ABORTED; ++cause)
-    h.reg_write(REG_ERR_BASE + 4 * cause, 0);
 }
 
 // Every error counter against the drops the link model formed since the last reset
@@ -48,25 +46,6 @@ void run_spoiled(ScanSession& scan, int rounds, const std::function<void(TxPacke
     if (round % 2) h.sender().queue(control(1, h.chance(0.5)));
   }
   scan.finish(1500000);
-}
-
-// Reset alone with ingress and egress transfers in flight, then every port in the first
-// cycle after the release
-void reset_and_reopen(Harness& h, ScanSession& scan, int low_cycles) {
-  h.set_rst_n(false);
-  h.cycles(low_cycles);
-  h.sender().restart(0);
-  scan.resync();
-  h.set_rst_n(true);
-}
-
-// Waits for a condition without failing when it does not come
-bool wait_for(Harness& h, const std::function<bool()>& done, uint64_t max_cycles) {
-  for (uint64_t cycle = 0; cycle < max_cycles; ++cycle) {
-    if (done()) return true;
-    h.cycles(1);
-  }
-  return done();
 }
 
 }  // namespace

@@ -9,11 +9,13 @@
 #include <vector>
 
 #include "cpn_harness.h"
+#include "flight_util.h"
 #include "lbist_util.h"
 #include "repair_util.h"
 #include "top_util.h"
 
 using namespace cpn;
+using namespace cpn::flight_test;
 using namespace cpn::lbist_test;
 
 namespace {
@@ -48,12 +50,6 @@ const TxRecord* last_record(Harness& h, int type, uint32_t seq) {
   for (const TxRecord& record : h.records())
     if (record.header.type == type && record.header.seq == seq) found = &record;
   return found;
-}
-
-int count_type(Harness& h, int type) {
-  int count = 0;
-  for (const RxPacket& packet : h.responses()) count += packet.header.type == type;
-  return count;
 }
 
 // Hosts with their own chain length and capture window, all other nodes inactive
@@ -265,11 +261,8 @@ CPN_TEST(lbist_flight_sources) {
   h.reg_write(REG_CTRL, ctrl_value(true, 16, false, true));
   request = lbist_request(h, 9, hosts);
   signatures = model_signatures(h, request);
-  const std::vector<uint32_t> payload = h.lbist_payload(request);
-  const ScanBench::LbistVerdict verdict = h.scan().accept_lbist(payload, h.cycle());
-  h.check(!verdict.refused, "the model refuses the mailbox LBIST: %s", verdict.reason.c_str());
   const uint32_t mailbox_seq = mailbox.seq();
-  mailbox.send(PKT_LBIST, payload, true);
+  mailbox_lbist(h, mailbox, h.lbist_payload(request), true);
   auto ack = receive(h);
   if (h.check(ack.has_value(), "no ACK of the mailbox LBIST")) {
     const AckInfo info = decode_ack(*ack);
@@ -380,7 +373,7 @@ CPN_TEST(lbist_flight_link_faults) {
   const std::vector<int> hosts = first_hosts(h, h.cfg().num_nodes);
   configure_hosts(scan, hosts, length, capture, false);
   h.sender().flush(100000);
-  for (int cause = CAUSE_HEADER; cause <= CAUSE_ABORTED; ++cause) h.reg_write(REG_ERR_BASE + 4 * cause, 0);
+  clear_counters(h);
   h.reg_write(REG_IRQ_STATUS, 7);
   h.reg_write(REG_IRQ_ENABLE, IRQ_UNCORRECTABLE);
   uint32_t before[16];
@@ -550,10 +543,7 @@ CPN_TEST(lbist_flight_busy_refusals) {
   h.reg_write(REG_CTRL, ctrl_value(true, 16, false, true));
   request = lbist_request(h, patterns, hosts);
   signatures = model_signatures(h, request);
-  const std::vector<uint32_t> payload = h.lbist_payload(request);
-  const ScanBench::LbistVerdict verdict = h.scan().accept_lbist(payload, h.cycle());
-  h.check(!verdict.refused, "the model refuses the mailbox LBIST: %s", verdict.reason.c_str());
-  mailbox.send(PKT_LBIST, payload);
+  mailbox_lbist(h, mailbox, h.lbist_payload(request));
   h.wait_until([&h] { return h.scan().lbist_started(); }, 50000, "the first shift of the mailbox run");
   TxPacket stream;
   stream.type = PKT_STREAM;
@@ -753,18 +743,16 @@ CPN_TEST(lbist_flight_owner_records) {
   const std::vector<int> hosts = {0};
   configure_hosts(scan, hosts, length, capture, true);
   h.sender().flush(100000);
-  const uint32_t mailbox_owner = ctrl_value(true, 16, true, true);
+  const uint32_t mailbox_owner = mailbox_owner_ctrl();
   const uint32_t port_owner = ctrl_value(true, 16, true, false);
   h.reg_write(REG_CTRL, mailbox_owner);
-  for (int cause = CAUSE_HEADER; cause <= CAUSE_ABORTED; ++cause) h.reg_write(REG_ERR_BASE + 4 * cause, 0);
+  clear_counters(h);
   h.reg_write(REG_IRQ_STATUS, 7);
 
   // Offers a mailbox LBIST that the model takes, and returns the cycle after the OFFER
   auto offer = [&](const LbistRequest& request) {
     const std::vector<uint32_t> payload = h.lbist_payload(request);
-    const ScanBench::LbistVerdict verdict = h.scan().accept_lbist(payload, h.cycle());
-    h.check(!verdict.refused, "the model refuses the mailbox LBIST: %s", verdict.reason.c_str());
-    mailbox.send(PKT_LBIST, payload);
+    mailbox_lbist(h, mailbox, payload);
     return h.cycle();
   };
 
@@ -996,15 +984,11 @@ CPN_TEST(lbist_flight_reset_first_cycle) {
   h.send_lbist(lbist_request(h, 300, hosts));
   h.wait_until([&h] { return h.scan().lbist_started(); }, 50000, "the first shift of the run");
   h.cycles(400);
-  const uint32_t ctrl = ctrl_value(true, 16, true, true);
+  const uint32_t ctrl = mailbox_owner_ctrl();
   h.apb_start({REG_CTRL, true, ctrl, 0xF, 0});
   h.wait_until([&h] { return h.apb_in_access(); }, 100, "the access phase");
-  h.set_rst_n(false);
-  h.cycles(3);
-  h.sender().restart(0);
-  scan.resync();
+  reset_and_reopen(h, scan, 3);
   mailbox.restart();
-  h.set_rst_n(true);
   const uint32_t refused_seq = h.send_lbist(lbist_request(h, 4, hosts));
   h.wait_until([&h] { return !h.apb_busy(); }, 2000, "the CTRL write across rst_n to end");
   h.check(h.apb_last().done && !h.apb_last().error, "the CTRL write across rst_n ended %s",
@@ -1025,16 +1009,7 @@ CPN_TEST(lbist_flight_reset_first_cycle) {
     offset += record.slot_bits();
     records.push_back({k, record});
   }
-  const std::vector<uint32_t> config = config_payload(length, offset, true, records);
-  NetConfig next = scan.gen.config();
-  next.frames = length;
-  next.frame_bits = std::max(offset, h.cfg().bus_width);
-  next.node.assign(h.cfg().num_nodes, NodeConfig());
-  for (const auto& [k, record] : records) next.node[k] = record;
-  scan.gen.set_config(next);
-  h.check(h.scan().accept_config(config), "the model refuses the mailbox CONFIG");
-  const uint32_t config_seq = mailbox.seq();
-  mailbox.send(PKT_CONFIG, config, true);
+  const uint32_t config_seq = mailbox_config(scan, mailbox, length, offset, records, true);
   auto ack = receive(h);
   if (h.check(ack.has_value(), "no ACK of the mailbox CONFIG"))
     h.check(ack->header.type == PKT_ACK && decode_ack(*ack).seq == config_seq &&
@@ -1042,10 +1017,7 @@ CPN_TEST(lbist_flight_reset_first_cycle) {
             "mailbox response %s, expected the ACK of the CONFIG", ack->describe().c_str());
   LbistRequest request = lbist_request(h, 6, hosts);
   const std::vector<uint32_t> signatures = model_signatures(h, request);
-  const std::vector<uint32_t> payload = h.lbist_payload(request);
-  const ScanBench::LbistVerdict verdict = h.scan().accept_lbist(payload, h.cycle());
-  h.check(!verdict.refused, "the model refuses the mailbox LBIST: %s", verdict.reason.c_str());
-  mailbox.send(PKT_LBIST, payload);
+  mailbox_lbist(h, mailbox, h.lbist_payload(request));
   mailbox_result(h, request, signatures, false, "mailbox run after rst_n");
   h.reg_write(REG_CTRL, ctrl_value(true, 16));
   h.request_lbist_results();
@@ -1377,8 +1349,8 @@ CPN_TEST(lbist_flight_mailbox_faults) {
   const std::vector<int> hosts = first_hosts(h, h.cfg().num_nodes);
   configure_hosts(scan, hosts, length, capture, false);
   h.sender().flush(100000);
-  h.reg_write(REG_CTRL, ctrl_value(true, 16, true, true));
-  for (int cause = CAUSE_HEADER; cause <= CAUSE_ABORTED; ++cause) h.reg_write(REG_ERR_BASE + 4 * cause, 0);
+  h.reg_write(REG_CTRL, mailbox_owner_ctrl());
+  clear_counters(h);
   h.reg_write(REG_IRQ_STATUS, 7);
   uint32_t counts[16] = {};
 
@@ -1457,9 +1429,7 @@ CPN_TEST(lbist_flight_mailbox_faults) {
       const uint32_t out = h.reg_read(REG_MBX_OUT_STATUS);
       h.check(((out >> 16) & 0xFF) == 0, "%s: MBX_OUT_STATUS %08x, a response after the ERROR", c.name, out);
     }
-    const ScanBench::LbistVerdict verdict = h.scan().accept_lbist(payload, h.cycle());
-    h.check(!verdict.refused, "the model refuses the mailbox LBIST: %s", verdict.reason.c_str());
-    mailbox.send(PKT_LBIST, payload);
+    mailbox_lbist(h, mailbox, payload);
     if (c.cause == CAUSE_HEADER) {
       auto error = mailbox.error();
       if (h.check(error.has_value(), "%s: no ERROR HEADER ahead of the next packet", c.name))
@@ -1749,11 +1719,7 @@ CPN_TEST(lbist_flight_reset_sweep) {
     h.cycles(static_cast<uint64_t>(std::max<int64_t>(0, offset)));
     const auto state = h.scan().lbist_state();
     const int whole = count_type(h, PKT_LBIST_RESULT);
-    h.set_rst_n(false);
-    h.cycles(2 + h.random(3));
-    h.sender().restart(0);
-    scan.resync();
-    h.set_rst_n(true);
+    reset_and_reopen(h, scan, static_cast<int>(2 + h.random(3)));
     const FlagSample flag = read_flag(h);
     h.check(!flag.run, "offset %lld: STATUS.LBIST_RUN set after rst_n", static_cast<long long>(offset));
     h.cycles(300);
@@ -1783,7 +1749,7 @@ CPN_TEST(lbist_flight_mailbox_t) {
   const std::vector<int> hosts = first_hosts(h, h.cfg().num_nodes);
   configure_hosts(scan, hosts, length, capture, false);
   h.sender().flush(100000);
-  h.reg_write(REG_CTRL, ctrl_value(true, 16, true, true));
+  h.reg_write(REG_CTRL, mailbox_owner_ctrl());
   uint32_t seq = 0;
   for (int t : {1, 3, 8, 13, 16}) {
     scan.sync_cores();
@@ -1850,10 +1816,7 @@ CPN_TEST(lbist_flight_after_pattern_abort) {
       h.sender().queue(b);
       h.sender().flush(100000);
     } else {
-      for (const std::vector<uint32_t>& payload : {whole, half}) {
-        h.check(h.scan().accept_stream(payload), "the model refuses the mailbox STREAM");
-        mailbox.send(PKT_STREAM, payload);
-      }
+      for (const std::vector<uint32_t>& payload : {whole, half}) mailbox_stream_packet(h, mailbox, payload);
     }
     h.cycles(300);
     h.info("network handed to the %s, which sends an LBIST at once", to_mailbox ? "mailbox" : "port");
@@ -1862,10 +1825,7 @@ CPN_TEST(lbist_flight_after_pattern_abort) {
     LbistRequest request = lbist_request(h, 6, hosts);
     const std::vector<uint32_t> signatures = model_signatures(h, request);
     if (to_mailbox) {
-      const std::vector<uint32_t> payload = h.lbist_payload(request);
-      const ScanBench::LbistVerdict verdict = h.scan().accept_lbist(payload, h.cycle());
-      h.check(!verdict.refused, "the model refuses the mailbox LBIST: %s", verdict.reason.c_str());
-      mailbox.send(PKT_LBIST, payload);
+      mailbox_lbist(h, mailbox, h.lbist_payload(request));
     } else {
       h.send_lbist(request);
     }
@@ -1876,8 +1836,7 @@ CPN_TEST(lbist_flight_after_pattern_abort) {
     scan.sync_cores();
     scan.add_patterns(1, 0.1, 0.0);
     if (to_mailbox) {
-      h.check(h.scan().accept_stream(scan.stream), "the model refuses the mailbox STREAM");
-      mailbox.send(PKT_STREAM, scan.stream);
+      mailbox_stream_packet(h, mailbox, scan.stream);
       scan.stream.clear();
     } else {
       scan.send_stream(0);
