@@ -72,7 +72,7 @@ uint32_t CoreModel::scan_out() const {
   uint32_t out = 0;
   for (size_t c = 0; c < ring_.size(); ++c) {
     const auto& ring = ring_[c];
-    size_t last = (head_[c] + ring.size() - 1) % ring.size();
+    const size_t last = head_[c] == 0 ? ring.size() - 1 : head_[c] - 1;
     out |= static_cast<uint32_t>(ring[last]) << c;
   }
   if (unknown_channel_ >= 0 && unknown_channel_ < static_cast<int>(ring_.size())) {
@@ -90,7 +90,7 @@ void CoreModel::shift(uint32_t scan_in, uint32_t ce) {
   for (size_t c = 0; c < ring_.size(); ++c) {
     if (!((ce >> c) & 1)) continue;
     auto& ring = ring_[c];
-    head_[c] = (head_[c] + ring.size() - 1) % ring.size();
+    head_[c] = head_[c] == 0 ? ring.size() - 1 : head_[c] - 1;
     ring[head_[c]] = (scan_in >> c) & 1;
   }
 }
@@ -101,11 +101,13 @@ void CoreModel::capture(uint32_t ce) {
     auto& ring = ring_[c];
     const size_t length = ring.size();
     scratch_.resize(length);
-    // Compute every cell from itself, its neighbour and a fixed key
+    // Compute every cell from itself, its neighbour and a fixed key, walking the ring
+    // without a divide per cell
+    size_t self = head_[c];
     for (size_t i = 0; i < length; ++i) {
-      uint8_t self = ring[(head_[c] + i) % length];
-      uint8_t next = ring[(head_[c] + i + 1) % length];
-      scratch_[i] = self ^ next ^ capture_key(node_, static_cast<int>(c), i);
+      const size_t next = self + 1 == length ? 0 : self + 1;
+      scratch_[i] = ring[self] ^ ring[next] ^ capture_key(node_, static_cast<int>(c), i);
+      self = next;
     }
     for (const Fault& fault : faults_)
       if (fault.channel == static_cast<int>(c) && fault.cell < static_cast<int>(length))

@@ -81,6 +81,8 @@ void SramArray::write(uint32_t raw_addr, const RawBits& data) {
   const uint32_t row = raw_addr / geom_.col_mux;
   const uint32_t colsel = raw_addr % geom_.col_mux;
   std::vector<uint8_t>& cells = row_cells(row);
+  const bool faulty = !faults_.empty();
+  const bool coupled = !couplings_.empty();
   std::vector<std::pair<uint64_t, bool>> transitions;
 
   // write every raw IO through its own cell faults
@@ -88,17 +90,19 @@ void SramArray::write(uint32_t raw_addr, const RawBits& data) {
     uint32_t col = phys_col(io, colsel, geom_.col_mux, geom_.mirror);
     bool old_value = cells[col];
     bool new_value = data.get(io);
-    auto fault = faults_.find(key(row, col));
-    if (fault != faults_.end()) {
-      if (fault->second.transition == TransitionKind::kRiseFails && !old_value && new_value) {
-        new_value = false;
-      }
-      if (fault->second.transition == TransitionKind::kFallFails && old_value && !new_value) {
-        new_value = true;
+    if (faulty) {
+      auto fault = faults_.find(key(row, col));
+      if (fault != faults_.end()) {
+        if (fault->second.transition == TransitionKind::kRiseFails && !old_value && new_value) {
+          new_value = false;
+        }
+        if (fault->second.transition == TransitionKind::kFallFails && old_value && !new_value) {
+          new_value = true;
+        }
       }
     }
     cells[col] = new_value;
-    if (old_value != new_value) transitions.push_back({key(row, col), new_value});
+    if (coupled && old_value != new_value) transitions.push_back({key(row, col), new_value});
   }
 
   // apply coupling from every aggressor that changed
@@ -133,8 +137,19 @@ RawBits SramArray::read(uint32_t raw_addr) {
   RawBits data;
   const uint32_t row = raw_addr / geom_.col_mux;
   const uint32_t colsel = raw_addr % geom_.col_mux;
+
+  // Look the row up once, and the faults only where there are any; cell() gives the same
+  // value bit by bit
+  auto found = rows_.find(row);
+  const std::vector<uint8_t>* cells = found == rows_.end() ? nullptr : &found->second;
+  const bool faulty = !faults_.empty();
   for (uint32_t io = 0; io < geom_.raw_width(); ++io) {
-    data.set(io, cell(row, phys_col(io, colsel, geom_.col_mux, geom_.mirror)));
+    const uint32_t col = phys_col(io, colsel, geom_.col_mux, geom_.mirror);
+    if (faulty) {
+      data.set(io, cell(row, col));
+    } else {
+      data.set(io, cells ? (*cells)[col] != 0 : initial_value(row, col));
+    }
   }
   return data;
 }
