@@ -2,15 +2,17 @@
 
 module cpn_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WRITE_COPIES = 1
 ) (
-    input  logic                     clk,
-    input  logic                     write_en,
-    input  logic [$clog2(DEPTH)-1:0] write_addr,
-    input  logic [        WIDTH-1:0] write_data,
-    input  logic                     read_en,
-    input  logic [$clog2(DEPTH)-1:0] read_addr,
-    output logic [        WIDTH-1:0] read_data
+    input  logic                                        clk,
+    input  logic                                        write_en,
+    // Equal copies of the write address, each driving its share of the banks
+    input  logic [ WRITE_COPIES-1:0][$clog2(DEPTH)-1:0] write_addr,
+    input  logic [        WIDTH-1:0]                    write_data,
+    input  logic                                        read_en,
+    input  logic [$clog2(DEPTH)-1:0]                    read_addr,
+    output logic [        WIDTH-1:0]                    read_data
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -46,7 +48,7 @@ module cpn_ram_1r1w #(
     logic [WIDTH-1:0] storage[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (write_en) storage[write_addr] <= write_data;
+      if (write_en) storage[write_addr[0]] <= write_data;
     end
 
     always_ff @(posedge clk) begin
@@ -55,51 +57,55 @@ module cpn_ram_1r1w #(
 
   end else begin : g_macros
 
-    logic [SPLIT_ADDR_W-1:0] write_split;
     logic [SPLIT_ADDR_W-1:0] read_split;
-    logic [MACRO_ROW_ADDR_W-1:0] write_row;
     logic [MACRO_ROW_ADDR_W-1:0] read_row;
-    logic [BANK_W-1:0] write_bank;
     logic [BANK_W-1:0] read_bank;
     logic [BANK_DATA_W-1:0] row_data;
-    logic [BANK_DATA_W-1:0] row_mask;
     logic [BANK_DATA_W-1:0] bank_read_data[BANKS];
     logic [WIDTH-1:0] way_words[WAYS];
 
-    // Split addresses into bank, row and slot
-    assign write_split = SPLIT_ADDR_W'(write_addr);
+    // Split the read address into bank, row and slot
     assign read_split = SPLIT_ADDR_W'(read_addr);
-    assign write_row = write_split[SLOT_W+:MACRO_ROW_ADDR_W];
-    assign read_row = read_split[SLOT_W+:MACRO_ROW_ADDR_W];
-    assign write_bank = write_split[SLOT_W+MACRO_ROW_ADDR_W+:BANK_W];
-    assign read_bank = read_split[SLOT_W+MACRO_ROW_ADDR_W+:BANK_W];
+    assign read_row   = read_split[SLOT_W+:MACRO_ROW_ADDR_W];
+    assign read_bank  = read_split[SLOT_W+MACRO_ROW_ADDR_W+:BANK_W];
 
-    // Copy the word into every slot and mask all but its own
-    if (SLOTS > 1) begin : g_slot_mask
-      logic [SLOT_W-1:0] write_slot;
-
-      assign write_slot = write_split[SLOT_W-1:0];
-
-      always_comb begin
-        row_data = '0;
-        row_mask = '0;
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          row_data[slot*WIDTH+:WIDTH] = write_data;
-          row_mask[slot*WIDTH+:WIDTH] = {WIDTH{write_slot == SLOT_W'(slot)}};
-        end
-      end
-    end else begin : g_full_mask
-      assign row_data = BANK_DATA_W'(write_data);
-      assign row_mask = BANK_DATA_W'({WIDTH{1'b1}});
+    // Copy the word into every slot
+    always_comb begin
+      row_data = '0;
+      for (int slot = 0; slot < SLOTS; slot++) row_data[slot*WIDTH+:WIDTH] = write_data;
     end
 
-    // Tile the macros in depth (banks) and width (lanes)
+    // Tile the macros in depth (banks) and width (lanes). Each bank takes
+    // its write address from its own copy, so that no one register drives
+    // the write masks of every macro.
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      localparam int unsigned COPY = bank % WRITE_COPIES;
+
+      logic [SPLIT_ADDR_W-1:0] write_split;
+      logic [MACRO_ROW_ADDR_W-1:0] write_row;
+      logic [BANK_DATA_W-1:0] row_mask;
       logic bank_write;
       logic bank_read;
 
-      assign bank_write = write_en && (write_bank == BANK_W'(bank));
-      assign bank_read  = read_en && (read_bank == BANK_W'(bank));
+      // Split the write address into bank, row and slot
+      assign write_split = SPLIT_ADDR_W'(write_addr[COPY]);
+      assign write_row   = write_split[SLOT_W+:MACRO_ROW_ADDR_W];
+
+      // Mask all slots but the one written
+      if (SLOTS > 1) begin : g_slot_mask
+        always_comb begin
+          row_mask = '0;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            row_mask[slot*WIDTH+:WIDTH] = {WIDTH{write_split[SLOT_W-1:0] == SLOT_W'(slot)}};
+          end
+        end
+      end else begin : g_full_mask
+        assign row_mask = BANK_DATA_W'({WIDTH{1'b1}});
+      end
+
+      assign bank_write = write_en &&
+          (write_split[SLOT_W+MACRO_ROW_ADDR_W+:BANK_W] == BANK_W'(bank));
+      assign bank_read = read_en && (read_bank == BANK_W'(bank));
 
       for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
         fakeregfile_128x64 u_macro (
@@ -164,9 +170,12 @@ module cpn_ram_1r1w #(
 
   end
 
-  // Check addresses known and in range, and one way selected per read
+  // Check addresses known, equal in every copy and in range, and one way
+  // selected per read
   assert property (@(posedge clk) write_en |-> !$isunknown(write_addr))
   else $error("cpn_ram_1r1w: write address unknown");
+  assert property (@(posedge clk) write_en |-> write_addr == {WRITE_COPIES{write_addr[0]}})
+  else $error("cpn_ram_1r1w: copies of the write address differ");
   assert property (@(posedge clk) read_en |-> !$isunknown(read_addr))
   else $error("cpn_ram_1r1w: read address unknown");
 
@@ -176,8 +185,8 @@ module cpn_ram_1r1w #(
   end
 
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
-    assert property (@(posedge clk) write_en |-> 32'(write_addr) < DEPTH)
-    else $error("cpn_ram_1r1w: write address %0d past depth %0d", write_addr, DEPTH);
+    assert property (@(posedge clk) write_en |-> 32'(write_addr[0]) < DEPTH)
+    else $error("cpn_ram_1r1w: write address %0d past depth %0d", write_addr[0], DEPTH);
     assert property (@(posedge clk) read_en |-> 32'(read_addr) < DEPTH)
     else $error("cpn_ram_1r1w: read address %0d past depth %0d", read_addr, DEPTH);
   end

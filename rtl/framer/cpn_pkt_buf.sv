@@ -31,6 +31,8 @@ module cpn_pkt_buf
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned RAM_BANK_WORDS = 256;
+  localparam int unsigned RAM_COPIES = (DEPTH + RAM_BANK_WORDS - 1) / RAM_BANK_WORDS;
 
   typedef struct packed {
     cpn_pkt_desc_t desc;
@@ -40,42 +42,46 @@ module cpn_pkt_buf
   } beat_meta_t;
 
   // Pointers carry one wrap bit
-  logic          [       PTR_W-1:0] write_ptr;
-  logic          [       PTR_W-1:0] commit_ptr;
-  logic          [       PTR_W-1:0] read_ptr;
-  logic          [       PTR_W-1:0] used;
+  logic          [       PTR_W-1:0]             write_ptr;
+  logic          [       PTR_W-1:0]             commit_ptr;
+  logic          [       PTR_W-1:0]             read_ptr;
+  logic          [       PTR_W-1:0]             used;
 
   // Descriptor queue
-  logic                             desc_in_ready;
-  logic                             desc_valid;
-  logic                             desc_pop;
-  cpn_pkt_desc_t                    desc_head;
-  logic          [DESC_COUNT_W-1:0] desc_count;
+  logic                                         desc_in_ready;
+  logic                                         desc_valid;
+  logic                                         desc_pop;
+  cpn_pkt_desc_t                                desc_head;
+  logic          [DESC_COUNT_W-1:0]             desc_count;
 
   // Read side
-  logic                             reading;
-  logic          [         LEN_W:0] read_left;
-  logic                             issue;
-  logic                             issue_sop;
-  logic                             issue_eop;
-  logic                             issue_empty;
-  cpn_pkt_desc_t                    issue_desc;
-  logic                             read_pending;
-  beat_meta_t                       pending_meta;
-  logic          [      WORD_W-1:0] read_data;
-  logic                             out_fifo_ready;
-  logic          [ OUT_COUNT_W-1:0] out_count;
-  logic                             room;
-  // A copy of the write pointer drives the RAM alone, so the pointer
-  // arithmetic does not wait on the buffer tree of the macros' write masks.
-  // Synthesis must keep it apart from its twin.
+  logic                                         reading;
+  logic          [         LEN_W:0]             read_left;
+  logic                                         issue;
+  logic                                         issue_sop;
+  logic                                         issue_eop;
+  logic                                         issue_empty;
+  cpn_pkt_desc_t                                issue_desc;
+  logic                                         read_pending;
+  beat_meta_t                                   pending_meta;
+  logic          [      WORD_W-1:0]             read_data;
+  logic                                         out_fifo_ready;
+  logic          [ OUT_COUNT_W-1:0]             out_count;
+  logic                                         room;
+
+  // Copies of the write pointer drive the RAM alone, one for each bank of
+  // RAM_BANK_WORDS words, so the pointer arithmetic does not wait on the
+  // buffer trees of the macros' write masks and no one register drives the
+  // masks of every bank. Synthesis must keep the copies apart from each
+  // other and from their twin.
   (* keep = "true" *)
-  logic          [      ADDR_W-1:0] ram_write_addr;
+  logic          [  RAM_COPIES-1:0][ADDR_W-1:0] ram_write_addr;
 
   // Payload RAM
   cpn_ram_1r1w #(
       .WIDTH(WORD_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .WRITE_COPIES(RAM_COPIES)
   ) u_ram (
       .clk(clk),
       .write_en(write_valid),
@@ -100,8 +106,8 @@ module cpn_pkt_buf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ram_write_addr <= '0;
-    else if (rollback) ram_write_addr <= commit_ptr[ADDR_W-1:0];
-    else if (write_valid) ram_write_addr <= write_ptr[ADDR_W-1:0] + ADDR_W'(1);
+    else if (rollback) ram_write_addr <= {RAM_COPIES{commit_ptr[ADDR_W-1:0]}};
+    else if (write_valid) ram_write_addr <= {RAM_COPIES{write_ptr[ADDR_W-1:0] + ADDR_W'(1)}};
   end
 
   assign used = write_ptr - read_ptr;
@@ -200,7 +206,8 @@ module cpn_pkt_buf
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && !issue_empty |-> read_ptr != commit_ptr)
   else $error("cpn_pkt_buf: read passed the commit pointer");
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write_addr == write_ptr[ADDR_W-1:0])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_write_addr == {RAM_COPIES{write_ptr[ADDR_W-1:0]}})
   else $error("cpn_pkt_buf: RAM write address left the write pointer");
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> used != PTR_W'(DEPTH))
   else $error("cpn_pkt_buf: write into a full buffer");
