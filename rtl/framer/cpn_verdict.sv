@@ -168,7 +168,8 @@ module cpn_verdict
   // only while the queue has room for what its header cycles can leave behind
   cpn_fifo #(
       .T(body_word_t),
-      .DEPTH(BODY_DEPTH)
+      .DEPTH(BODY_DEPTH),
+      .REGISTERED_OUT(1'b1)
   ) u_body_fifo (
       .clk(clk),
       .rst_n(rst_n),
