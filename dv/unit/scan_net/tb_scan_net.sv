@@ -598,6 +598,7 @@ module tb_scan_net;
 
   // Packet building
   function automatic item_t empty_item();
+    /*verilator no_inline_task*/
     item_t it;
     it.beat = '0;
     it.check_partial = 1'b0;
@@ -614,18 +615,23 @@ module tb_scan_net;
     return it;
   endfunction
 
-  function automatic void add_packet(cpn_pkt_type_e ptype, bit [31:0] words[$], bit partial[$],
-                                     bit active_after);
+  // Build a packet's items on the queue given. The queues are passed by
+  // reference so that Verilator keeps one copy of the body, where it would
+  // otherwise copy it into every caller.
+  function automatic void queue_packet(ref item_t queue[$], ref int packet_seq,
+                                       input cpn_pkt_type_e ptype, bit [31:0] words[$],
+                                       bit partial[$], bit active_after);
+    /*verilator no_inline_task*/
     cpn_pkt_desc_t desc;
     desc.ptype = ptype;
     desc.src = SRC_PORT;
     desc.ack_req = 1'b0;
     desc.length = LEN_W'(words.size());
-    desc.seq = SEQ_W'(seq++);
+    desc.seq = SEQ_W'(packet_seq++);
     if (words.size() == 0) begin
       item_t it = empty_item();
       it.beat = '{desc, 1'b1, 1'b1, 1'b1, 32'd0};
-      items.push_back(it);
+      queue.push_back(it);
       return;
     end
     foreach (words[i]) begin
@@ -636,23 +642,36 @@ module tb_scan_net;
       it.check_active = (ptype == PKT_CONFIG) && (i == words.size() - 1);
       it.active = active_after;
       it.abort = 1'b0;
-      items.push_back(it);
+      queue.push_back(it);
     end
   endfunction
 
-  function automatic void flush_stream(int max_words);
-    while (stream.size() != 0) begin
+  // Cut the pending stream words into STREAM packets of random size
+  function automatic void queue_stream(ref item_t queue[$], ref int packet_seq,
+                                       ref stream_word_t pending[$], input int max_words);
+    /*verilator no_inline_task*/
+    while (pending.size() != 0) begin
       bit [31:0] words[$];
       bit partial[$];
       int n = $urandom_range(1, max_words);
-      if ($urandom_range(0, 19) == 0) add_packet(PKT_STREAM, words, partial, 0);
-      for (int i = 0; i < n && stream.size() != 0; i++) begin
-        stream_word_t s = stream.pop_front();
+      if ($urandom_range(0, 19) == 0)
+        queue_packet(queue, packet_seq, PKT_STREAM, words, partial, 0);
+      for (int i = 0; i < n && pending.size() != 0; i++) begin
+        stream_word_t s = pending.pop_front();
         words.push_back(s.word);
         partial.push_back(s.partial);
       end
-      add_packet(PKT_STREAM, words, partial, 0);
+      queue_packet(queue, packet_seq, PKT_STREAM, words, partial, 0);
     end
+  endfunction
+
+  function automatic void add_packet(cpn_pkt_type_e ptype, bit [31:0] words[$], bit partial[$],
+                                     bit active_after);
+    queue_packet(items, seq, ptype, words, partial, active_after);
+  endfunction
+
+  function automatic void flush_stream(int max_words);
+    queue_stream(items, seq, stream, max_words);
   endfunction
 
   function automatic void send_config(int ids[], host_cfg_t cfgs[], bit clear_others, int p, int f,
@@ -723,6 +742,7 @@ module tb_scan_net;
   function automatic void random_config(int active_permille, int max_frames, bit straddle,
                                         ref int ids[], ref host_cfg_t cfgs[], ref int frames,
                                         ref int frame_bits);
+    /*verilator no_inline_task*/
     int order[$];
     int cursor = $urandom_range(0, 9);
     host_cfg_t c;
