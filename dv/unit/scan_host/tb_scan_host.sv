@@ -299,6 +299,7 @@ module tb_scan_host;
   endtask
 
   function automatic cpn_node_cfg_t node_cfg(host_cfg_t h);
+    /*verilator no_inline_task*/
     cpn_node_cfg_t c;
     c.active = h.active;
     c.compare = h.compare;
@@ -382,6 +383,7 @@ module tb_scan_host;
   endtask
 
   function automatic host_cfg_t random_host(int frames, int frame_bits);
+    /*verilator no_inline_task*/
     host_cfg_t h;
     h.active  = 1;
     h.compare = $urandom_range(0, 3) != 0;
@@ -527,6 +529,7 @@ module tb_scan_host;
   // Compressed host with d = 2^inputs_log2 whose slot fits the frame
   function automatic host_cfg_t compressed_host(int inputs_log2, bit compare, int frame_bits,
                                                 int length);
+    /*verilator no_inline_task*/
     host_cfg_t h;
     h.active = 1;
     h.compare = compare;
@@ -541,6 +544,7 @@ module tb_scan_host;
   endfunction
 
   function automatic int compressed_frame_bits();
+    /*verilator no_inline_task*/
     return $urandom_range((BUS > 24) ? BUS : 24, BUS + 40);
   endfunction
 
@@ -762,6 +766,7 @@ module tb_scan_host;
   end
 
   function automatic bit [31:0] phase_shifter(bit [31:0] state);
+    /*verilator no_inline_task*/
     bit [31:0] bits;
     for (int c = 0; c < 32; c++) bits[c] = phase_bit(state, 5'(c));
     return bits;
@@ -875,6 +880,7 @@ module tb_scan_host;
   endtask
 
   function automatic bit [31:0] status_entry(bit pass, bit aborted, int patterns);
+    /*verilator no_inline_task*/
     return 32'(INDEX) | (32'(pass) << 8) | (32'(aborted) << 9) | (32'(patterns) << 16);
   endfunction
 
@@ -892,7 +898,7 @@ module tb_scan_host;
   // which the abort marker stops the run; the marker is on the bus two
   // cycles earlier. With stray set, a data word and a capture marker reach
   // the host during the run and must be ignored.
-  task automatic lbist_run(host_cfg_t h, int n, bit match, int abort_at = -1, bit stray = 0);
+  task automatic play_lbist_run(host_cfg_t h, int n, bit match, int abort_at, bit stray);
     bit [31:0] seed = $urandom();
     bit [31:0] misr_mask = (timing_random(3) == 0) ? $urandom() : 32'hFFFF_FFFF;
     bit [31:0] expected;
@@ -979,7 +985,36 @@ module tb_scan_host;
     model.attach_core(0, core.clone());
   endtask
 
+  // Run player. Cases hand their runs to this one process, so that Verilator,
+  // which copies a task into every caller, keeps one copy of the long run task.
+  host_cfg_t play_host;
+  int        play_patterns;
+  bit        play_match;
+  int        play_abort_at;
+  bit        play_stray;
+  event      play_start;
+  event      play_done;
+
+  initial begin
+    forever begin
+      @(play_start);
+      play_lbist_run(play_host, play_patterns, play_match, play_abort_at, play_stray);
+      ->play_done;
+    end
+  end
+
+  task automatic lbist_run(host_cfg_t h, int n, bit match, int abort_at = -1, bit stray = 0);
+    play_host = h;
+    play_patterns = n;
+    play_match = match;
+    play_abort_at = abort_at;
+    play_stray = stray;
+    ->play_start;
+    @(play_done);
+  endtask
+
   function automatic host_cfg_t lbist_host(int max_length);
+    /*verilator no_inline_task*/
     host_cfg_t h = random_host(max_length, 3 * CHANNELS + 8);
     h.length = $urandom_range(1, max_length);
     return h;
