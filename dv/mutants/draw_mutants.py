@@ -519,7 +519,8 @@ def main():
 
     write_header = not os.path.exists(args.table)
     with open(args.table, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields, extrasaction="ignore")
+        writer = csv.DictWriter(handle, fieldnames=fields, extrasaction="ignore",
+                                lineterminator="\n")
         if write_header:
             writer.writeheader()
         writer.writerows(new_rows)
