@@ -14,10 +14,18 @@ target has a --case-run item, that case runs first, alone and in the smallest
 build that holds it. When it does not kill the row, the whole test runs in the
 same copy, so no row is judged on less than its test. A testbench that runs
 all its cases in one short run has no such item, and its row runs the test. The run of a row stops at the
-first sign of a kill, because the rest of the test cannot undo it. Every copy
+first sign of a kill, because the rest of the test cannot undo it: a failing
+case, an assertion, a watchdog or, for a test target given an --error-mark,
+the first line by which its testbench reports a failed check. Every copy
 builds its testbenches under one job server with --jobs slots, through the
 compiler cache that the Makefile names, so a copy compiles again only the
 generated C++ that its mutant changed.
+
+A row may name in its test a build that make test does not run, such as a
+smaller network given by make variables (a setting with spaces is quoted).
+Such a row is listed in --control-rows, and its whole test first runs in the
+copy without the fault and must pass, so that no kill comes from the build
+itself. The fault is then applied in the same copy.
 
 A row whose removed column gives a reason (its line is gone or it does not
 build) stays in the table but is not run.
@@ -37,6 +45,7 @@ import ctypes
 import os
 import re
 import resource
+import shlex
 import shutil
 import signal
 import subprocess
@@ -115,14 +124,18 @@ def apply_row(row, lines):
     return index
 
 
-def judge_line(line, state, known=frozenset()):
+def judge_line(line, state, known=frozenset(), error_mark=None):
     """Read one line of a row's run; return 'killed' when it shows a kill.
 
     A case of dv/known_failures.txt fails without the mutant, so its failure is no kill.
+    A line of error_mark is a failed check of the testbench, which fails the run, and
+    counts only while no case is known to fail, because it does not name its case.
     """
     if BUILD_ERROR.search(line):
         state["build_failed"] = True
         return None
+    if error_mark and not known and not state["build_failed"] and error_mark.search(line):
+        return "killed"
     match = CASE.match(line)
     if match:
         state["cases"] += 1
@@ -208,7 +221,7 @@ class Stopper:
         return seconds
 
 
-def run_step(command, cwd, log, timeout, jobs, known):
+def run_step(command, cwd, log, timeout, jobs, known, error_mark=None):
     """Run one make command of a row; return its state, CPU seconds and exit code"""
     state = {"cases": 0, "build_failed": False, "wall_clock": False, "outcome": None}
     proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
@@ -226,7 +239,8 @@ def run_step(command, cwd, log, timeout, jobs, known):
         for raw in proc.stdout:
             line = raw.decode(errors="replace")
             log.write(line)
-            if state["outcome"] is None and judge_line(line, state, known) == "killed":
+            if (state["outcome"] is None
+                    and judge_line(line, state, known, error_mark) == "killed"):
                 state["outcome"] = "killed"
                 log.write(f"mutant runner: stopped at the first kill: {line}")
                 stopper.stop()
@@ -266,36 +280,48 @@ def outcome_of(state, code):
 def case_command(row, case_runs):
     """Make words that run the row's case alone, or None when it names none"""
     case = (row.get("case") or "").strip()
-    target = row["test"].split()[0]
+    target = test_words(row)[0]
     if not case or target not in case_runs:
         return None
     words = []
     for word in case_runs[target].split():
         if word == "{test}":
-            words += row["test"].split()
+            words += test_words(row)
         else:
             words.append(word.replace("{case}", case))
     return words
 
 
-def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_runs):
-    """Returns the row, its outcome, its log, its seconds and CPU seconds, and a note"""
-    start = time.time()
-    work = os.path.join(root, row["id"])
-    copy_tree(work, reuse)
+def test_words(row):
+    """Make words of the row's test, where a quoted setting may hold spaces"""
+    return shlex.split(row["test"])
+
+
+def apply_fault(row, work):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
     apply_row(row, lines)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+
+
+def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_runs,
+            control=False, error_marks=None):
+    """Returns the row, its outcome, its log, its seconds and CPU seconds, and a note"""
+    start = time.time()
+    error_mark = (error_marks or {}).get(test_words(row)[0])
+    work = os.path.join(root, row["id"])
+    copy_tree(work, reuse)
+    if not control:
+        apply_fault(row, work)
     log_path = os.path.join(work, "mutant.log")
     base = ["make", "--no-print-directory"] + make_args + row_args.get(row["id"], [])
     steps = []
     case_words = case_command(row, case_runs)
-    if case_words and case_words != row["test"].split():
+    if case_words and case_words != test_words(row):
         steps.append(("case", base + case_words))
-    steps.append(("test", base + row["test"].split()))
+    steps.append(("test", base + test_words(row)))
     cpu = 0.0
     note = ""
     token = jobs.acquire()
@@ -303,10 +329,29 @@ def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_ru
         with open(log_path, "w") as log:
             log.write(f"mutant runner: {row['id']} {row['file']}:{row['line']}: "
                       f"{row['old']} -> {row['new']}\n")
+
+            # Run the test of a row whose build make test does not run, without the
+            # fault, so that a kill there cannot come from the build itself. The fault is
+            # applied after it in the same copy, which then recompiles only what it changes.
+            if control:
+                log.write(f"mutant runner: running {' '.join(steps[-1][1][2:])} without the "
+                          "fault\n")
+                log.flush()
+                state, seconds, code = run_step(steps[-1][1], work, log, timeout, jobs, known,
+                                                error_mark)
+                cpu += seconds
+                outcome = outcome_of(state, code)
+                if outcome != "survived":
+                    note = f"its test without the fault ended {outcome}"
+                    log.write(f"mutant runner: {note}\n")
+                    steps = []
+                else:
+                    apply_fault(row, work)
             for kind, command in steps:
                 log.write(f"mutant runner: running {' '.join(command[2:])}\n")
                 log.flush()
-                state, seconds, code = run_step(command, work, log, timeout, jobs, known)
+                state, seconds, code = run_step(command, work, log, timeout, jobs, known,
+                                                error_mark)
                 cpu += seconds
                 outcome = outcome_of(state, code)
                 if kind == "case" and outcome != "killed":
@@ -320,13 +365,15 @@ def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_ru
         jobs.release(token)
     seconds = time.time() - start
     log_path = keep_log(work, log_path)
+    if note.startswith("its test without"):
+        outcome = note
     return row, outcome, log_path, seconds, cpu, note
 
 
 def row_order(rows, heavy):
     """Rows whose test target comes early in heavy start first, then table order"""
     rank = {target: index for index, target in enumerate(heavy)}
-    return sorted(rows, key=lambda row: rank.get(row["test"].split()[0], len(rank)))
+    return sorted(rows, key=lambda row: rank.get(test_words(row)[0], len(rank)))
 
 
 def line_faults(rows):
@@ -373,6 +420,12 @@ def main():
     parser.add_argument("--reuse", default="", help="build outputs copied into every copy")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--row-args", default="", help="ID:NAME=VALUE items for single rows")
+    parser.add_argument("--error-mark", action="append", default=[],
+                        help="TARGET=REGEX: the lines by which the testbench of a test target "
+                        "reports a failed check")
+    parser.add_argument("--control-rows", default="",
+                        help="rows whose test runs first without the fault, because make test "
+                        "does not run their build")
     parser.add_argument("--case-run", action="append", default=[],
                         help="TARGET=WORDS: make words that run one case of a test target, "
                         "with {test} for the row's test and {case} for its case")
@@ -433,8 +486,14 @@ def main():
         for item in args.row_args.split():
             row_id, _, setting = item.partition(":")
             row_args.setdefault(row_id, []).append(setting)
+        control = set(args.control_rows.split())
+        error_marks = {}
+        for item in args.error_mark:
+            target, _, pattern = item.partition("=")
+            error_marks[target] = re.compile(pattern)
         futures = [pool.submit(run_row, row, args.root, args.timeout, jobs, args.make_args,
-                               row_args, args.reuse.split(), known, case_runs)
+                               row_args, args.reuse.split(), known, case_runs,
+                               row["id"] in control, error_marks)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, log, seconds, cpu, note = future.result()
@@ -442,7 +501,7 @@ def main():
             times.append((cpu, seconds, row["id"], row["test"]))
             label = f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
             spent = f"{seconds:.0f} s, {cpu:.0f} CPU s"
-            if note and not note.startswith("case "):
+            if note.startswith("its case"):
                 fallbacks.append(f"{row['id']}: {note}")
             if outcome == "killed":
                 killed += 1
