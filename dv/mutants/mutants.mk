@@ -23,11 +23,18 @@ MUTANT_MAKE_ARGS ?=
 
 # Make variables of single rows, as ID:NAME=VALUE. Unoptimized, M28 and M29 hang the
 # asynchronous FIFO testbench past the 300 s limit of its run before its watchdog on
-# a loaded machine, and the case of M11 alone ran past that limit at 64 nodes, so
-# they build their testbench at -O1. The other scan network rows run their one case
-# within that limit unoptimized, so they build with the options of the test builds
-# and recompile only the files that their fault changes.
-MUTANT_ROW_ARGS := M11:SHORT_RUN_OPT=-O1 M28:SHORT_RUN_OPT=-O1 M29:SHORT_RUN_OPT=-O1
+# a loaded machine, so they build their testbench at -O1. The scan network rows run
+# their one case within that limit unoptimized, so they build with the options of
+# the test builds and recompile only the files that their fault changes.
+MUTANT_ROW_ARGS := M28:SHORT_RUN_OPT=-O1 M29:SHORT_RUN_OPT=-O1
+
+# Rows whose test names a build that make test does not run. Their test runs first
+# without the fault and must pass. M11 needs a pattern log of more than 192 words,
+# which a network of N hosts of log depth D holds only when N (2 D + 1) > 192, so
+# none of the scan network builds but the one of 64 nodes can kill it. Its row
+# names a network of 8 nodes of depth 16 instead (264 words), which builds and runs
+# in a fraction of the time.
+MUTANT_CONTROL_ROWS := M11
 
 # Make words that run a row's case alone, by test target, with {test} for the row's
 # test and {case} for its case column. The packet path cases all kill in the ground
@@ -41,7 +48,19 @@ MUTANT_CASE_test-loader := {test} LOADER_ONLY={case}
 MUTANT_CASE_test-soft-repair := {test} SOFT_ONLY={case}
 MUTANT_CASE_test-top-cfg0 := top-sim-list TOP_RUN_CFG=0 TOP_RUN_TESTS={case} \
   TOP_RUN_LOG=build/logs/mutant-case.log
-MUTANT_CASE_RUNS = $(foreach target,$(MUTANT_CASE_TARGETS),--case-run "$(target)=$(MUTANT_CASE_$(target))")
+
+# Lines by which a testbench reports a failed check, by test target. Each adds to
+# the errors of its case and run, so a row's run stops at the first of them. After a
+# lost or wrong response both testbenches otherwise wait out the watchdog of the
+# case (400,000 cycles) before the case fails.
+MUTANT_ERROR_TARGETS := test-pkt test-scan-net
+MUTANT_ERROR_test-pkt := ^ERROR at cycle
+MUTANT_ERROR_test-scan-net := ^  error at cycle
+
+# Options of the runner that the mutants target passes on with the case runs
+MUTANT_CASE_RUNS = $(foreach target,$(MUTANT_CASE_TARGETS),--case-run "$(target)=$(MUTANT_CASE_$(target))") \
+  $(foreach target,$(MUTANT_ERROR_TARGETS),--error-mark "$(target)=$(MUTANT_ERROR_$(target))") \
+  --control-rows "$(MUTANT_CONTROL_ROWS)"
 
 # Check that the line of every row of the table still holds its old text, without
 # building anything. make mutants checks the rows it runs in the same way, so a row
