@@ -224,6 +224,12 @@ class Stopper:
 def run_step(command, cwd, log, timeout, jobs, known, error_mark=None):
     """Run one make command of a row; return its state, CPU seconds and exit code"""
     state = {"cases": 0, "build_failed": False, "wall_clock": False, "outcome": None}
+
+    # Line-buffer the output of make and of every process below it. A testbench
+    # writing to a pipe otherwise holds its lines until it ends, and the run cannot
+    # stop at its first failed check.
+    if shutil.which("stdbuf"):
+        command = ["stdbuf", "-oL"] + command
     proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, env=jobs.environment(),
                             start_new_session=True)
