@@ -1,5 +1,8 @@
 // Asynchronous FIFO and TAP testbench
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 `timescale 1ns / 1ps
 
 module tb_async_fifo;

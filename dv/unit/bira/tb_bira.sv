@@ -1,5 +1,8 @@
 // Redundancy analyzer unit testbench
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 module tb_bira;
   import cpn_pkg::*;
 

@@ -1,5 +1,8 @@
 // MBIST sequencer testbench with wrappers and faulty macros
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 module tb_mbist
   import cpn_pkg::*;
 #(

@@ -1,5 +1,8 @@
 // Flight port adapter testbench
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 `timescale 1ns / 1ps
 
 module tb_flight_port;

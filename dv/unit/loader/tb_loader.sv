@@ -1,5 +1,8 @@
 // Repair loader and scrub testbench
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 `timescale 1ns / 1ps
 
 // Models update locals with blocking assignments inside clocked processes

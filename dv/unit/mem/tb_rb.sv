@@ -1,5 +1,8 @@
 // Repair bus testbench at larger macro counts
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 `timescale 1ns / 1ps
 
 module tb_rb #(

@@ -1,5 +1,8 @@
 // Packet path unit testbench
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 module tb_pkt;
   import cpn_pkg::*;
 

@@ -1,5 +1,8 @@
 // RAM wrapper testbench
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 // Random traffic on one 1R1W wrapper against a reference array
 module tb_ram_1r1w_case #(
     parameter string NAME = "ram_1r1w",

@@ -1,5 +1,8 @@
 // Reed-Solomon codec unit testbench
 
+// Only rtl/ is counted, so the testbench carries no coverage points
+/* verilator coverage_off */
+
 // Testbench processes sample at the falling edge with blocking assignments
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off DECLFILENAME */
