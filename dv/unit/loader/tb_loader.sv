@@ -139,17 +139,22 @@ module tb_loader #(
   int corrupt_done;
   logic [63:0] corrupt_mask[NUM];
 
-  for (genvar m = 0; m < NUM; m++) begin : g_wrap
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+  // Model every wrapper in one process, because a process per macro made most of
+  // the generated C++ at 512 macros
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < NUM; m++) begin
         stored[m] <= '0;
         modified[m] <= 1'b0;
         commits[m] <= 0;
         wrap_rsp_valid[m] <= 1'b0;
         wrap_rsp[m] <= '0;
-      end else begin
+      end
+    end else begin
+      for (int m = 0; m < NUM; m++) begin
         cpn_repair_word_t word_after;
         logic modified_after;
+        cpn_rb_rsp_t response;
         word_after = stored[m];
         modified_after = modified[m];
         if (corrupt_request != corrupt_done) word_after = word_after ^ corrupt_mask[m];
@@ -173,15 +178,16 @@ module tb_loader #(
         stored[m] <= word_after;
         modified[m] <= modified_after;
         wrap_rsp_valid[m] <= wrap_req_valid[m];
-        wrap_rsp[m] <= '0;
+        response = '0;
         if (wrap_req_valid[m]) begin
-          wrap_rsp[m].src <= wrap_req[m].src;
-          wrap_rsp[m].op <= wrap_req[m].op;
-          wrap_rsp[m].macro <= wrap_req[m].macro;
-          wrap_rsp[m].status <= RB_OK;
-          wrap_rsp[m].modified <= modified_after;
-          wrap_rsp[m].word <= word_after;
+          response.src = wrap_req[m].src;
+          response.op = wrap_req[m].op;
+          response.macro = wrap_req[m].macro;
+          response.status = RB_OK;
+          response.modified = modified_after;
+          response.word = word_after;
         end
+        wrap_rsp[m] <= response;
       end
     end
   end

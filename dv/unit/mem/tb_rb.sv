@@ -56,18 +56,21 @@ module tb_rb #(
   // Wrappers that keep a word and answer one cycle later
   cpn_repair_word_t stored[NUM];
 
-  for (genvar m = 0; m < NUM; m++) begin : g_wrap
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < NUM; m++) begin
         wrap_rsp_valid[m] <= 1'b0;
         wrap_rsp[m] <= '0;
         stored[m] = '0;
-      end else begin
+      end
+    end else begin
+      for (int m = 0; m < NUM; m++) begin
+        cpn_rb_rsp_t response;
         wrap_rsp_valid[m] <= wrap_req_valid[m];
-        wrap_rsp[m] <= '0;
+        response = '0;
         if (wrap_req_valid[m]) begin
           if (wrap_req[m].op != RB_READ) stored[m] = wrap_req[m].word;
-          wrap_rsp[m] <= '{
+          response = '{
               src: wrap_req[m].src,
               op: wrap_req[m].op,
               macro: wrap_req[m].macro,
@@ -79,6 +82,7 @@ module tb_rb #(
               word: stored[m]
           };
         end
+        wrap_rsp[m] <= response;
       end
     end
   end

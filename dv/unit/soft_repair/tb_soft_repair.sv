@@ -137,42 +137,49 @@ module tb_soft_repair #(
   int last_no_spare_macro;
   int last_no_spare_col;
 
-  for (genvar m = 0; m < NUM; m++) begin : g_wrap
-    localparam cpn_geom_t GEOM = cpn_macro_geom(CFG, m);
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+  // Model every wrapper in one process, because a process per macro made most of
+  // the generated C++ at 512 macros
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < NUM; m++) begin
         wrap_rsp_valid[m] <= 1'b0;
         wrap_rsp[m] <= '0;
         for (int j = 0; j < MAX_SPARE_COLS; j++) spare_en[m][j] = 1'b0;
-      end else begin
+      end
+    end else begin
+      for (int m = 0; m < NUM; m++) begin
         cpn_rb_status_e status;
+        cpn_rb_rsp_t response;
         status = RB_OK;
         if (wrap_req_valid[m] && wrap_req[m].op == RB_ADD_COLUMN) begin
+          cpn_geom_t geom;
           int io;
           int free;
+          geom = cpn_macro_geom(CFG, m);
           io = int'(wrap_req[m].io);
           free = -1;
-          for (int j = int'(GEOM.spare_cols) - 1; j >= 0; j--) begin
+          for (int j = int'(geom.spare_cols) - 1; j >= 0; j--) begin
             if (!spare_en[m][j] && !spare_bad[m][j]) free = j;
           end
           status = RB_OK;
-          for (int j = 0; j < int'(GEOM.spare_cols); j++) begin
+          for (int j = 0; j < int'(geom.spare_cols); j++) begin
             if (spare_en[m][j] && spare_io[m][j] == io) status = RB_ALREADY;
           end
-          if (status == RB_OK && (io >= int'(GEOM.width) || free < 0)) status = RB_NO_SPARE;
+          if (status == RB_OK && (io >= int'(geom.width) || free < 0)) status = RB_NO_SPARE;
           if (status == RB_OK) begin
             spare_en[m][free] = 1'b1;
             spare_io[m][free] = io;
           end
         end
         wrap_rsp_valid[m] <= wrap_req_valid[m];
-        wrap_rsp[m] <= '0;
+        response = '0;
         if (wrap_req_valid[m]) begin
-          wrap_rsp[m].src <= wrap_req[m].src;
-          wrap_rsp[m].op <= wrap_req[m].op;
-          wrap_rsp[m].macro <= wrap_req[m].macro;
-          wrap_rsp[m].status <= status;
+          response.src = wrap_req[m].src;
+          response.op = wrap_req[m].op;
+          response.macro = wrap_req[m].macro;
+          response.status = status;
         end
+        wrap_rsp[m] <= response;
       end
     end
   end
@@ -184,14 +191,16 @@ module tb_soft_repair #(
   int wait_cycles[NUM];
   int longest_wait;
 
-  for (genvar m = 0; m < NUM; m++) begin : g_slot
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < NUM; m++) begin
         ecc_valid[m] <= 1'b0;
         ecc_col[m] <= '0;
         ecc_lost[m] <= 1'b0;
         wait_cycles[m] <= 0;
-      end else begin
+      end
+    end else begin
+      for (int m = 0; m < NUM; m++) begin
         logic take;
         take = ecc_valid[m] && ecc_ready[m];
         if (arrive[m] && (!ecc_valid[m] || take)) begin
