@@ -975,6 +975,8 @@ module tb_pkt;
                                        input int length, input int seq, input bit ack_req,
                                        input bit rs, input int t, input fault_e fault,
                                        input int unsigned payload[$]);
+    // Build out of line, because an inlined copy lands in every call of send
+    /* verilator no_inline_task */
     int unsigned word0, word1, crc;
     int unsigned body[$];
     make_header(word0, word1, ptype, rs, t, ack_req, length, seq);
@@ -1034,6 +1036,7 @@ module tb_pkt;
 
   function automatic response make_error(int src, int ptype, int seq, int cause, int expected,
                                          int hunt, bit busy = 0);
+    /* verilator no_inline_task */
     response r;
     r = new;
     r.ptype = int'(PKT_ERROR);
@@ -1105,6 +1108,7 @@ module tb_pkt;
   // Build an LBIST payload for the hosts of a map
   function automatic void lbist_payload(output int unsigned payload[$], input int patterns,
                                         input logic [63:0] map);
+    /* verilator no_inline_task */
     payload.delete();
     payload.push_back(patterns);
     payload.push_back(map[31:0]);
