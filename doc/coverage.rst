@@ -6,7 +6,10 @@ Line and branch coverage of the RTL is taken from every Verilator run of
 configurations that Verilator builds (``CFG_SEL`` 0 and 8). Every one of these
 builds is compiled with ``--coverage-line --coverage-user``
 (``COVERAGE_VERILATOR_FLAGS`` in ``dv/coverage/coverage.mk``), so no
-configuration is built a second time for coverage. Every run writes its own
+configuration is built a second time for coverage. The unit testbenches turn
+coverage off for their own code (``/* verilator coverage_off */`` after the
+title), because only ``rtl/`` is counted and their points made up most of
+the points of the larger unit builds. Every run writes its own
 data file to ``build/coverage/data``, named after its make target, build,
 test and seed (for example ``test-top.cfg0.smoke.1.dat``).
 

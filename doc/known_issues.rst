@@ -30,34 +30,32 @@ it.
    * - Figure
      - Best figure and reason
    * - CI CPU time
-     - CI asks for at most 100 CPU minutes, and a new feature may add at
-       most 10 CPU minutes to the last measured run (184.5 CPU minutes on 8
-       cores for release 1.1). The whole ``.ci/run`` of release 1.2 (commit
-       ``fb1cc9e``) took 233.9 CPU minutes and 42.3 minutes on 8 cores from
-       a clean clone, 49.4 CPU minutes more. The targets that test
-       compression adds cost about 6.5 CPU minutes of that: the top-level
-       tests about 125 s, the model check and cross-check about 30 s, the
-       longer scan host testbench about 95 s, the new proof less the faster
-       root proof about 50 s and the four mutant rows 93 s. The rest is in
-       existing targets whose builds hold the larger host, among them
-       ``test-scan-net`` (962 CPU s) and mutant M11 (a 64-node scan network
-       at -O1, 1,043 CPU s), and in the load of the machine, on which one
-       proof job of other work ran during part of the test stage. It was
-       measured once.
+     - The whole ``.ci/run`` must take at most two thirds of the CPU time of
+       release 1.2's, both measured from clean clones with an empty
+       ``HOME`` on one machine, one after the other. On one 8-core machine
+       release 1.2 (commit ``08f18d3``) took 202.5 CPU minutes, so the
+       target is 135.0. Commit ``6e1f595`` took 177.8 CPU minutes, 12% less
+       (test 115.8 against 136.9, mutants 36.6 against 44.6, formal 18.3
+       against 14.1). The savings are single-file C++ for unoptimized
+       Verilator builds, testbench tasks and processes that Verilator no
+       longer copies into every caller, no coverage points in the unit
+       testbenches, one build thread for the simulator, a cheaper killing
+       network for mutant M11 and an early stop for the packet path mutants.
+       The second decompressor proof costs about 73 CPU seconds more. A
+       second attempt found no further saving that keeps every check: the
+       simulator without its background compile took 22% less CPU time on
+       a short test of configuration 3, but a test of configuration 11 ran
+       past 280 s against 159 s, close to its 300 s limit, and its check
+       level changed nothing. The top-level runs of the simulator (about
+       2,500 CPU seconds) and of Verilator (about 2,100) remain the largest
+       part of the test stage.
    * - CI time on 2 cores
-     - A release must keep the whole ``.ci/run`` under 90 minutes on 2
-       cores. Release 1.2 misses it. Its run alone on the machine with
-       ``taskset -c 0,1`` (commit ``4be62df``) passed lint (31 s), elab
-       (3 s), test (74.3 minutes, 138.8 CPU minutes), coverage (4.3
-       minutes) and formal (8.4 minutes), and was stopped early in the
-       mutants stage, 90 minutes after it began. The mutants took 10.4
-       minutes on 8 cores, so the whole run would take about 100 to 110
-       minutes on 2 cores. Release 1.1's last 2-core figure, 56.4 minutes,
-       is of an earlier commit on a faster machine, on which the same lint
-       took 25 s against 44 s here. The test stage is most of the time.
+     - A release must keep the whole ``.ci/run`` under 75 minutes on 2
+       cores. The run of commit ``6e1f595`` alone on the machine with
+       ``taskset -c 0,1`` was not measured to the end.
    * - Time of lint, elab and test
-     - The requirements aim at 10 minutes. They took 25.4 minutes on 8
-       cores in the CI run of release 1.2.
+     - The requirements aim at 10 minutes. They took 16.5 minutes on 8
+       cores in the run of commit ``6e1f595``.
 
 Weaknesses
 ----------
@@ -79,18 +77,17 @@ Weaknesses
        their LEF views only.
    * - Timing of the full tops is a synthesis estimate
      - ``make synth`` meets 3,125 ps at the slow corner on both full-size
-       tops by the layout estimate of synthesis (the figures are in the
-       README). With ideal clocks the run in the last 8-core CI run gave the
-       ground top +168.6 ps and the flight top -868.1 ps, the latter on a
-       path into the root's product of the pattern size. The ideal-clock slack moves by several
-       hundred picoseconds over small RTL changes and with the number of
-       synthesis threads: the ground top gave -731.9 ps in a ``make synth``
-       of this release on the packet buffer's write-mask fanout, and release
-       1.1 gave ground +27.1 ps and flight +198.2 ps. Only the reduced tops
-       and the units of ``make pnr`` were laid out, and they meet setup and
-       hold at both corners after detailed routing, the root of 64 nodes
-       with its product included. Synthesis builds for 0.8 of the period and
-       builds the buffer trees of the nets to macro pins itself.
+       tops by both of its estimates (the figures are in the README). The
+       -868.1 ps that the flight top gave with ideal clocks in release 1.2
+       was on the fanout of one write-address register to the write masks
+       of all eight macros of the packet buffer, not on the root's product
+       of the pattern size. Each bank now takes its own copy of the address,
+       and the verdict's body queue gives its head from a register, which
+       the ground top's worst ideal-clock path then needed. Only the reduced
+       tops and the units of ``make pnr`` were laid out, on the RTL of
+       release 1.2, and ``make pnr`` was not run on these two changes.
+       Synthesis builds for 0.8 of the period and builds the buffer trees of
+       the nets to macro pins itself.
    * - Random-start simulation
      - An asynchronous reset whose net starts low has no falling edge in
        Verilator, so flops behind it are cleared only by the first clock
@@ -105,13 +102,14 @@ Weaknesses
        drains between RS-coded responses. The requirements set no figure for
        responses.
    * - Mutant waivers
-     - Mutants M06 and M17 change reset values that no port can observe,
-       and both keep their waivers in ``dv/mutants/mutants.csv``. M17 is
-       proved equivalent to the RTL by ``dv/formal/prove_mutant.py``
-       (SymbiYosys, unbounded), which ``make formal`` reruns. M06 is argued
-       from the code only, because its proof did not finish in 45 minutes
-       at a 32-bit bus nor in 19 minutes at an 8-bit bus, far past the time
-       that ``make formal`` may take.
+     - Mutant M17 changes a reset value that no port can observe and keeps
+       its waiver in ``dv/mutants/mutants.csv``. It is proved equivalent to
+       the RTL by ``dv/formal/prove_mutant.py`` (SymbiYosys, unbounded),
+       which ``make formal`` reruns. M06 also keeps the waiver text that
+       argues it unobservable at the ports, but every recent run killed it
+       through the root's own assertion that no run abort marker falls
+       inside a pattern (``test-scan-net``, ``lbist_abort_during_read``),
+       so the text is not used. Its proof did not finish in 45 minutes.
    * - Soft-repair table under heavy noise
      - The table has 16 entries. When it is full, an event for a new column
        lowers every count by one and is dropped, so a failing column that
@@ -204,11 +202,13 @@ Weaknesses
        summary does not report a marker that no longer matches, so a renamed
        function is counted again instead of being reported.
    * - 512-macro tests near their run limit
-     - The simulator compiles a test of configurations 6 and 11 on several
-       threads and runs it at about 140 cycles a second on an idle core, so
-       the longest of them (``flight_software`` and ``repair_ecc_storm_512``)
-       take about 110 to 130 s of the 300 s that one simulator run may take
-       (``TOP_SIM_TIMEOUT``). Given one job slot each on a fully loaded
+     - The simulator compiles a test of configurations 6 and 11 and goes on
+       compiling hot code on its one build thread while the test runs, so a
+       run takes up to two cores. ``flight_software`` with seed 3
+       (configuration 11) took 159 s and 306 CPU seconds on an otherwise
+       idle 8-core machine, of the 300 s that one simulator run may take
+       (``TOP_SIM_TIMEOUT``). Without the build thread it used less CPU time
+       but ran past 280 s. Given one job slot each on a fully loaded
        8-core machine, ``flight_software`` took 300.2 s and failed by that
        limit, so each part of those configurations now holds three job
        slots. A machine loaded by other work beside ``make test`` can still

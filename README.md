@@ -124,22 +124,24 @@ found with `git log -L` where the text stands more than once.
 
 ### Run time
 
-| Stage | 8 cores, wall | 8 cores, CPU | 2 cores, wall |
+| Stage | Release 1.2, 8 cores, wall / CPU | This tree, 8 cores, wall / CPU | This tree, 2 cores, wall |
 |---|---|---|---|
-| `make lint` | 42 s | 42 s | 31 s |
-| `make elab` | 3 s | 3 s | 3 s |
-| `make test` | 24.6 min | 155.6 min | 74.3 min |
-| `make coverage` | 3.7 min | 6.0 min | 4.3 min |
-| `make formal` | 2.9 min | 17.3 min | 8.4 min |
-| `make mutants` (51 rows run) | 10.4 min | 54.0 min | stopped |
-| whole `.ci/run` | 42.3 min | 233.9 min | over 90 min |
+| `make lint` | 32 s / 32 s | 32 s / 33 s | 67 s |
+| `make elab` | 2 s / 2 s | 3 s / 3 s | 5 s |
+| `make test` | 18.8 / 136.9 min | 15.9 / 115.8 min | not measured |
+| `make coverage` | 2.2 / 6.0 min | 2.4 / 6.4 min | not measured |
+| `make formal` | 2.2 / 14.1 min | 2.4 / 18.3 min | not measured |
+| `make mutants` | 7.4 / 44.6 min | 8.2 / 36.6 min | not measured |
+| whole `.ci/run` | 31.6 / 202.5 min | 29.5 / 177.8 min | not measured |
 
-The 8-core figures come from one run of commit `fb1cc9e` from a clean clone
-with an empty `HOME` and compiler cache
-(`HOME=$(mktemp -d) CI=true bash -c 'time bash .ci/run'`), which passed
-1,093 test cases, 43 proofs and covers, 51 mutant rows and the coverage
-check. After it only documents and the file list of a hand-run mutant proof
-changed. The 2-core column is one run of commit `4be62df` alone on the machine with `taskset -c 0,1`, which passed every stage before the mutants and was stopped in the mutants stage at 90 minutes. The known issues say what CI misses.
+Each column is one run of `.ci/run` from a clean clone with an empty `HOME`
+and compiler cache (`HOME=$(mktemp -d) CI=true bash -c 'time bash .ci/run'`),
+on one 8-core machine, one run after the other with nothing else running.
+The first is commit `08f18d3` (release 1.2: 1,093 test cases, 43 proof
+tasks, 51 mutant rows), the second commit `6e1f595` (1,093 test cases, 45
+proof tasks, 52 mutant rows), and the third the same commit under
+`taskset -c 0,1`. CPU time is user plus system time. The known issues say
+what CI misses.
 
 ## Measured results
 
@@ -158,18 +160,19 @@ changed. The 2-core column is one run of commit `4be62df` alone on the machine w
 | Rank of the decompressor state after the warm-up, each d, and of the phase shifter | 32 (specification) | 32 for d = 1, 2, 4 and 8, and 32 | `make test` (`test-compress-model`, `compress_care_bits`) |
 | Chain bits delivered per test-port bit, compressed pattern, 8 hosts of 32 channels, L = 200 | none | 13.70 at d = 1, 3.91 at d = 8 | `make test` (`measure_compress_ratio`, configuration 2) |
 | Stream efficiency of a mixed pattern, 63 uncompressed hosts of 500-bit chains and one compressed at d = 1 | none, at most 94.0% by the specification | 93.7% | `make test` (`measure_compress_mixed`, configuration 3) |
-| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +637.2 ps with 171,626 cells and flight +637.9 ps with 177,275 cells, by the layout estimate of synthesis | `make synth` (`test-synth` in `make test`, 8-core CI run) |
-| Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +5.7 ps (ground, BC), every routed netlist proved equal to its RTL | `make pnr` |
-| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,393 of 4,398) and 99.0% of branches (2,085 of 2,107) in total by lcov (ground top 97.9% and 95.5%, flight top 98.9% and 97.5% over their own RTL), 18 exclusions | `make coverage` (8-core CI run) |
-| Cover points of the test plan hit | every point | 188 of 188 | `make coverage` (8-core CI run) |
-| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 43 tasks pass: 17 unbounded proofs, 4 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37, decompressor inputs 38), their covers and the M17 equivalence, in 171 s on 8 cores and 1,035 CPU s | `make formal` (8-core CI run) |
-| Mutants killed or waived | 30 or more, at most two waived | 50 of the 51 rows that run killed, among them the test compression rows M49 to M52 (scan host testbench) and the waived row M06, and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run) |
+| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +637.1 ps by the layout estimate and +304.4 ps with ideal clocks, 172,390 cells; flight +637.9 ps and +175.5 ps, 177,364 cells | `make synth` (`test-synth` in `make test`, 8-core CI run of `6e1f595`) |
+| Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +5.7 ps (ground, BC), every routed netlist proved equal to its RTL | `make pnr` (release 1.2 RTL, commit `9b8db32`) |
+| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,398 of 4,403) and 99.0% of branches (2,091 of 2,113) in total by lcov (ground top 97.9% and 95.5%, flight top 98.9% and 97.5% over their own RTL), 82 lines excluded and none of them reached | `make coverage` (8-core CI run of `6e1f595`) |
+| Cover points of the test plan hit | every point | 188 of 188 | `make coverage` (8-core CI run of `6e1f595`) |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 45 tasks pass: 18 unbounded proofs (among them the host's decompressor inputs), 4 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37, decompressor inputs through root and node 38), their covers and the M17 equivalence, in 144 s on 8 cores and 1,101 CPU s | `make formal` (8-core CI run of `6e1f595`) |
+| Mutants killed or waived | 30 or more, at most two waived | 51 of the 52 rows that run killed, among them the test compression rows M49 to M53 (scan host testbench) and M06, whose waiver is no longer needed, and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `6e1f595`) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
-out. With ideal clocks the same run gives ground +168.6 ps and flight
--868.1 ps (see the known issues). By the layout estimate the latest paths
-run from the egress port's ready into the CRC of its closing words (ground)
-and through the root's product of the pattern size (flight).
+out. By the layout estimate the latest paths run from the egress port's
+ready into the CRC of its closing words (ground) and from the packet
+buffer's output queue into the root's operation queue (flight). With ideal
+clocks they run from the merger's output queue into the egress CRC (ground)
+and through the merger's job vector (flight).
 
 ## Layout
 
@@ -192,6 +195,10 @@ Every row comes from one run of `make pnr PNR_CORES=4` on commit `9b8db32`,
 whose RTL and layout settings are those of release 1.2, in 31.4 minutes and
 66.6 CPU minutes (94 to 357 s a layout flow) on a machine that ran other
 builds at the same time.
+Since that run the packet buffer drives its RAM banks from copies of the
+write address and the verdict's body queue gives its head from a register,
+so that both tops meet the clock with ideal clocks in `make synth`.
+`make pnr` was not run again on that RTL.
 A layout that fails its report check (`syn/pnr_check.py`) gets no
 equivalence proof. The flight proof runs in two jobs, because the only ASAP7
 flip-flop with an asynchronous reset stores the complement of its input.
