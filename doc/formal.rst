@@ -525,13 +525,12 @@ covers is reached (17, 21, 15 and 26), and still must reach every cover.
 This spared ``scan_gap.cover`` a fifth of its time (33 against 41 CPU
 seconds at a load of about 20).
 
-A run of ``make formal JOBS=3`` on the shared 8-core machine, at a load of
-19 to 23 from other work, passed all 45 tasks in 498 s and 956 CPU seconds.
-The new ``decompress_inject`` took 61 of them. The same run of the 43 tasks
-before these changes, in the CI run of release 1.2 on 8 jobs and a quieter
-machine, took 133 s and 846 CPU seconds. The CPU time of an unchanged task
-rose by up to half under the load (``lbist_signature.prove`` took 26 CPU
-seconds against 17), so the two figures do not compare closely.
+In the 8-core CI run of commit ``6e1f595`` the stage passed all 45 tasks
+in 144 s and 1,101 CPU seconds, against 134 s and 848 CPU seconds for the
+43 tasks of release 1.2 on the same machine. The new ``decompress_inject``
+took 73 of them. Most of the rest of the rise is in tasks that did not
+change (``mutant-M17`` took 94 CPU seconds against 41), because the longest
+tasks now start together and slow each other.
 
 The engines below were tried on single tasks at a load of 20 to 27 from
 other work on the 8 cores, and each job kept its engine where no other was
