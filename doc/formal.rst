@@ -529,8 +529,8 @@ In the 8-core CI run of commit ``6e1f595`` the stage passed all 45 tasks
 in 144 s and 1,101 CPU seconds, against 134 s and 848 CPU seconds for the
 43 tasks of release 1.2 on the same machine. The new ``decompress_inject``
 took 73 of them. Most of the rest of the rise is in tasks that did not
-change (``mutant-M17`` took 94 CPU seconds against 41), because the longest
-tasks now start together and slow each other.
+change (``mutant-M17`` took 94 CPU seconds against 41), most likely because the longest
+tasks now start together and slow each other. This was not measured apart.
 
 The engines below were tried on single tasks at a load of 20 to 27 from
 other work on the 8 cores, and each job kept its engine where no other was
