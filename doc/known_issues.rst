@@ -44,15 +44,23 @@ it.
        The second decompressor proof costs about 73 CPU seconds more. A
        second attempt found no further saving that keeps every check: the
        simulator without its background compile took 22% less CPU time on
-       a short test of configuration 3, but a test of configuration 11 ran
-       past 280 s against 159 s, close to its 300 s limit, and its check
+       a short test of configuration 3, but a test of configuration 11 had
+       not finished after 280 s, where it took 159 s with the thread, so
+       it would come close to its 300 s limit, and its check
        level changed nothing. The top-level runs of the simulator (about
        2,500 CPU seconds) and of Verilator (about 2,100) remain the largest
        part of the test stage.
    * - CI time on 2 cores
-     - A release must keep the whole ``.ci/run`` under 75 minutes on 2
-       cores. The run of commit ``6e1f595`` alone on the machine with
-       ``taskset -c 0,1`` was not measured to the end.
+     - The whole ``.ci/run`` must take under 75 minutes on 2 cores. The run
+       of commit ``6e1f595`` alone on the machine with ``taskset -c 0,1``
+       passed every stage in 99.2 minutes and 166.4 CPU minutes: lint 67 s,
+       elab 5 s, test 56.9 minutes, coverage 2.9, formal 6.6 and mutants
+       31.5. The mutant stage used the two cores only about half (2,084 CPU
+       seconds in 1,890 s), and the cause was not traced. Lint took 67 s
+       here against 32 s in the 8-core runs, so the machine was slower at
+       the start of this run than in those. A 2-core CI machine of the slow
+       kind, about twice as slow, would come close to or past the
+       120-minute limit of CI.
    * - Time of lint, elab and test
      - The requirements aim at 10 minutes. They took 16.5 minutes on 8
        cores in the run of commit ``6e1f595``.
@@ -208,7 +216,7 @@ Weaknesses
        (configuration 11) took 159 s and 306 CPU seconds on an otherwise
        idle 8-core machine, of the 300 s that one simulator run may take
        (``TOP_SIM_TIMEOUT``). Without the build thread it used less CPU time
-       but ran past 280 s. Given one job slot each on a fully loaded
+       but had not finished after 280 s. Given one job slot each on a fully loaded
        8-core machine, ``flight_software`` took 300.2 s and failed by that
        limit, so each part of those configurations now holds three job
        slots. A machine loaded by other work beside ``make test`` can still

@@ -128,11 +128,11 @@ found with `git log -L` where the text stands more than once.
 |---|---|---|---|
 | `make lint` | 32 s / 32 s | 32 s / 33 s | 67 s |
 | `make elab` | 2 s / 2 s | 3 s / 3 s | 5 s |
-| `make test` | 18.8 / 136.9 min | 15.9 / 115.8 min | not measured |
-| `make coverage` | 2.2 / 6.0 min | 2.4 / 6.4 min | not measured |
-| `make formal` | 2.2 / 14.1 min | 2.4 / 18.3 min | not measured |
-| `make mutants` | 7.4 / 44.6 min | 8.2 / 36.6 min | not measured |
-| whole `.ci/run` | 31.6 / 202.5 min | 29.5 / 177.8 min | not measured |
+| `make test` | 18.8 / 136.9 min | 15.9 / 115.8 min | 56.9 min |
+| `make coverage` | 2.2 / 6.0 min | 2.4 / 6.4 min | 2.9 min |
+| `make formal` | 2.2 / 14.1 min | 2.4 / 18.3 min | 6.6 min |
+| `make mutants` | 7.4 / 44.6 min | 8.2 / 36.6 min | 31.5 min |
+| whole `.ci/run` | 31.6 / 202.5 min | 29.5 / 177.8 min | 99.2 min |
 
 Each column is one run of `.ci/run` from a clean clone with an empty `HOME`
 and compiler cache (`HOME=$(mktemp -d) CI=true bash -c 'time bash .ci/run'`),
@@ -140,7 +140,7 @@ on one 8-core machine, one run after the other with nothing else running.
 The first is commit `08f18d3` (release 1.2: 1,093 test cases, 43 proof
 tasks, 51 mutant rows), the second commit `6e1f595` (1,093 test cases, 45
 proof tasks, 52 mutant rows), and the third the same commit under
-`taskset -c 0,1`. CPU time is user plus system time. The known issues say
+`taskset -c 0,1`, which took 166.4 CPU minutes. CPU time is user plus system time. The known issues say
 what CI misses.
 
 ## Measured results
