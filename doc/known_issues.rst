@@ -215,9 +215,8 @@ Weaknesses
        run takes up to two cores. ``flight_software`` with seed 3
        (configuration 11) took 159 s and 306 CPU seconds on an otherwise
        idle 8-core machine, of the 300 s that one simulator run may take
-       (``TOP_SIM_TIMEOUT``). Without the build thread it used less CPU time
-       but had not finished after 280 s. Given one job slot each on a fully loaded
-       8-core machine, ``flight_software`` took 300.2 s and failed by that
+       (``TOP_SIM_TIMEOUT``). Without the build thread it had not finished
+       after 280 s. Given one job slot each on a fully loaded 8-core machine, ``flight_software`` took 300.2 s and failed by that
        limit, so each part of those configurations now holds three job
        slots. A machine loaded by other work beside ``make test`` can still
        slow them past the limit, as seen at a load of 10 to 40.
