@@ -104,6 +104,10 @@ module decompress_inject
   logic            [      WORD_W-1:0]      expected;
   logic            [MAX_CHANNELS-1:0]      phase_bits;
 
+  // Frames ending at this word
+  logic                                    frame_taken;
+  logic                                    used_taken;
+
   // Cover bookkeeping
   logic                                    aborted;
   logic                                    split_step;
@@ -311,7 +315,8 @@ module decompress_inject
   end
 
   // Hold the lemmas that make the induction close: words inside the pattern,
-  // a clear register until the first used frame, no logic BIST run without its words, and a capture window that ends K - 1 cycles before the quiet
+  // a clear register until the first used frame, no logic BIST run without
+  // its words, and a capture window that ends K - 1 cycles before the quiet
   // time after its marker
   always_comb begin
     if (started) begin
@@ -325,6 +330,10 @@ module decompress_inject
     end
   end
 
+  // Name a word that ends a frame, and one that ends a used frame
+  assign frame_taken = data_word && (cur_complete || next_complete);
+  assign used_taken  = frame_taken && done_left < used_frames;
+
   // Track a pattern whose first used frame has not come yet, from its first
   // word on. The register starts from zero at that frame.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -333,7 +342,7 @@ module decompress_inject
       fresh_q <= 1'b0;
     end else begin
       fresh_q <= fresh;
-      if (data_word && (cur_complete || next_complete) && done_left < used_frames) fresh <= 1'b0;
+      if (used_taken) fresh <= 1'b0;
       else if (data_word && !in_pattern) fresh <= 1'b1;
     end
   end
@@ -348,12 +357,9 @@ module decompress_inject
       first_due <= '0;
       start_due <= '0;
     end else begin
-      step_due <= {step_due[0], data_word && (cur_complete || next_complete) && done_left < used_frames};
-      warmup_due <= {
-        warmup_due[0],
-        data_word && (cur_complete || next_complete) && done_left < used_frames && done_left >= length
-      };
-      shift_due <= {shift_due[0], data_word && (cur_complete || next_complete) && done_left < length};
+      step_due <= {step_due[0], used_taken};
+      warmup_due <= {warmup_due[0], used_taken && done_left >= length};
+      shift_due <= {shift_due[0], frame_taken && done_left < length};
       first_due <= {first_due[0], fresh || !in_pattern};
       start_due <= {start_due[0], data_word && !in_pattern};
     end
@@ -388,9 +394,8 @@ module decompress_inject
     if (rst_n) begin
       // Step once per used frame with its inputs, else keep the register, or
       // clear it at the pattern's first word
-      if (step_due[1])
-        assert (state == expected);
-        else assert (state == state_q || (start_due[1] && state == '0));
+      if (step_due[1]) assert (state == expected);
+      else assert (state == state_q || (start_due[1] && state == '0));
 
       // Shift only on shift frames, from the stepped register
       assert (scan_shift == shift_due[1]);
