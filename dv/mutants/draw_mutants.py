@@ -9,20 +9,28 @@ its own lines. Rows are only ever added. A drawn row leaves the case and
 removed columns empty, so it runs its whole test.
 
 Lines that only feed a check are never drawn, because their fault changes no
-output of the design. They are the lines of assertion, cover and property
-statements and of ifdef sections of checkers, and the lines that assign only
-signals whose every read lies in such a statement or in another such line
-(for example bookkeeping registers that only an assert property reads). With
---list-checker-lines the script prints the lines of logic of the given files
-that it skips so, and draws nothing.
+output of the design. They are the lines of assertion, cover and assume
+statements, of property and sequence declarations, of checker instances and
+of ifdef sections of checkers, and the lines that assign only signals whose
+every read lies in such a statement or in another such line (for example
+bookkeeping registers that only an assert property reads). A read anywhere
+else, in logic, a port connection or a function, is a real read. slang finds
+these lines: its syntax trees give the checks and the ifdef sections, and
+the design that it elaborates from both tops gives who reads and assigns
+each signal in each instance body. A line counts only where it feeds only
+checks in every instance body that holds it. With --list-checker-lines the
+script prints the lines of logic of the given files that it skips so, and
+draws nothing.
 """
 
 import argparse
 import csv
+import json
 import os
 import re
 import subprocess
 import sys
+import tempfile
 
 # Fixed operator list: (name, pattern, replacement)
 OPERATORS = [
@@ -57,333 +65,259 @@ SKIP = re.compile(
 # Macros whose ifdef sections hold checkers
 CHECKER_MACRO = re.compile(r"ASSERT|CHECK|COVER|FORMAL", re.IGNORECASE)
 
-TOKEN = re.compile(
-    r"\s+|(?P<word>`\w+|\$?[A-Za-z_][\w$]*|\d*'[sS]?[bBoOdDhH][\w?]+|'[01xXzZ]|"
-    r"\d[\d_]*(?:\.\d+)?|\"(?:\\.|[^\"\\])*\"|<<<=|>>>=|<<=|>>=|===|!==|==\?|!=\?|\|->|\|=>|"
-    r"<->|->|##|::|\+:|-:|\*\*|<<|>>|<=|>=|==|!=|&&|\|\||~&|~\||~\^|\^~|\+\+|--|\+=|-=|"
-    r"\|=|&=|\^=|'\{|.)")
+# File lists of the design, elaborated together
+DESIGN_LISTS = ("rtl/ground.f", "rtl/flight.f", "dv/macros/macros.f")
 
-KEYWORDS = frozenset("""
-always always_comb always_ff always_latch and assert assign assume automatic begin bit break
-byte case casex casez checker const cover covergroup default disable do else end endcase
-endchecker endfunction endgenerate endgroup endmodule endproperty endsequence endtask enum
-final for foreach forever function generate genvar if iff import initial inout input inside
-int integer localparam logic longint module negedge not or output package packed parameter
-posedge priority property reg repeat restrict return sequence shortint signed static struct
-task tri typedef union unique unique0 unsigned var void while wire
-""".split())
+# Syntax nodes of checks
+CHECK_SYNTAX = re.compile(r"((Assert|Assume|Cover|Restrict|Expect)Property|CoverSequence|"
+                          r"Immediate(Assert|Assume|Cover))Statement|"
+                          r"(Property|Sequence|Checker|Covergroup)Declaration")
 
-ASSIGN_OPS = frozenset(("=", "<=", "+=", "-=", "|=", "&=", "^=", "<<=", ">>=", "<<<=", ">>>="))
-DATA_TYPES = frozenset(("logic", "wire", "reg", "bit", "byte", "int", "integer", "shortint",
-                        "longint", "var", "tri", "signed", "unsigned", "localparam",
-                        "parameter", "typedef", "genvar", "import", "const", "automatic",
-                        "static", "enum", "struct", "union"))
-ASSERT_WORDS = frozenset(("assert", "assume", "cover", "restrict"))
-CHECK_BLOCKS = {"property": "endproperty", "sequence": "endsequence",
-                "covergroup": "endgroup", "checker": "endchecker"}
-OTHER_BLOCKS = {"function": "endfunction", "task": "endtask", "package": "endpackage"}
-CHECK_TASKS = frozenset(("$error", "$fatal", "$warning", "$info", "$display", "$write"))
-OPENERS = ("(", "[", "{", "'{")
-CLOSERS = (")", "]", "}")
+# AST keys that hold statements, statements that are checks or assign nothing, operators
+# that assign, and references to signals
+BRANCHES = ("body", "stmt", "list", "ifTrue", "ifFalse", "defaultCase", "items")
+CHECKS = ("ConcurrentAssertion", "ImmediateAssertion", "ProceduralChecker")
+QUIET = ("Empty", "VariableDeclaration")
+STEPS = ("Preincrement", "Predecrement", "Postincrement", "Postdecrement")
+VALUES = ("NamedValue", "HierarchicalValue")
 
 
-def tokenize(text):
-    """Words of the text as (word, line, in a checker section), comments and directives dropped"""
-    text = re.sub(r"/\*.*?\*/", lambda match: "\n" * match.group(0).count("\n"), text,
-                  flags=re.DOTALL)
-    tokens = []
-    sections = []
-    for number, line in enumerate(text.split("\n"), start=1):
-        words = [m.group("word") for m in TOKEN.finditer(line.split("//", 1)[0])
-                 if m.group("word")]
-        index = 0
-        while index < len(words):
-            word = words[index]
-            if word in ("`ifdef", "`ifndef") and index + 1 < len(words):
-                name = words[index + 1]
-                checker = bool(CHECKER_MACRO.search(name)) if word == "`ifdef" \
-                    else name == "SYNTHESIS"
-                sections.append(checker)
-                index += 2
-                continue
-            if word == "`else" and sections:
-                sections[-1] = False
-            elif word == "`endif" and sections:
-                sections.pop()
-            elif word.startswith("`"):
-                if word in ("`define", "`undef", "`include", "`timescale", "`elsif"):
-                    break
-            else:
-                tokens.append((word, number, any(sections)))
-            index += 1
-    return tokens
+def slang(files, *options, design=True):
+    """Run slang on the files and the design; return the outputs that options name {0} and {1}"""
+    with tempfile.TemporaryDirectory() as folder:
+        outputs = [os.path.join(folder, name) for name in ("0", "1")]
+        command = ["slang", "-q"]
+        command += [word for path in DESIGN_LISTS for word in ("-f", path)] if design else []
+        run = subprocess.run(command + files + [option.format(*outputs) for option in options],
+                             capture_output=True, text=True)
+        if run.returncode:
+            sys.exit(f"slang failed:\n{run.stdout}{run.stderr}")
+        return [open(path).read() for path in outputs if os.path.exists(path)]
 
 
-class Module:
-    """Who reads what in one module, to find the signals that only checks read"""
+class Syntax:
+    """Lines of checks and of checker sections, and names in other ifdef sections, by file"""
 
-    def __init__(self, tokens):
-        self.tokens = tokens
-        self.reads = []
-        self.line_targets = {}
-        self.check_lines = set()
-        self.targets = set()
+    def __init__(self, files):
+        paths, trees = slang(files, "--parse-only", "--Mmodule={0}", "--cst-json={1}",
+                             "--cst-json-mode=full", design=False)
+        self.checks, self.sections, self.names, self.macros = set(), set(), set(), set()
+        paths, trees = paths.split(), json.loads(trees)["syntaxTrees"]
+        if len(paths) != len(trees):
+            sys.exit(f"slang gave {len(trees)} syntax trees for {len(paths)} files")
 
-    def word(self, index):
-        return self.tokens[index][0] if 0 <= index < len(self.tokens) else ""
+        # Count lines through each tree's tokens and trivia, and check the count
+        for path, tree in zip(paths, trees):
+            self.path, self.line, self.nesting, self.open = path, 1, [], []
+            self.walk(tree, "text")
+            with open(self.path) as handle:
+                if handle.read().count("\n") + 1 != self.line:
+                    sys.exit(f"{self.path}: the syntax tree misses lines of the file")
 
-    def past(self, index):
-        """Index past the bracket that opens at index"""
-        depth = 0
-        while index < len(self.tokens):
-            if self.word(index) in OPENERS:
-                depth += 1
-            elif self.word(index) in CLOSERS:
-                depth -= 1
-                if depth <= 0:
-                    return index + 1
-            index += 1
-        return index
+    def walk(self, node, code):
+        if isinstance(node, list):
+            for item in node:
+                self.walk(item, code)
+        elif isinstance(node, dict) and "text" in node:
+            for trivia in node.get("trivia", []):
+                if "syntax" in trivia:
+                    self.directive(trivia["syntax"])
+                self.line += trivia.get("text", "").count("\n")
+            for opened in self.open if code == "text" else ():
+                opened[0] = opened[0] or self.line
+            if code and any(self.nesting):
+                self.sections.add((self.path, self.line))
+            elif code and self.nesting and node["kind"] == "Identifier":
+                self.names.add((self.path, node["text"]))
+            self.line += node["text"].count("\n")
+        elif isinstance(node, dict):
+            check = CHECK_SYNTAX.fullmatch(node.get("kind") or "")
+            self.open.append([0])
+            for value in node.values():
+                self.walk(value, code)
+            first = self.open.pop()[0]
+            if check:
+                self.checks.update((self.path, line) for line in range(first, self.line + 1))
 
-    def find(self, index, stops):
-        """Index of the next word of stops at bracket depth zero"""
-        depth = 0
-        while index < len(self.tokens):
-            word = self.word(index)
-            if depth == 0 and word in stops:
-                return index
-            if word in OPENERS:
-                depth += 1
-            elif word in CLOSERS:
-                depth -= 1
-            index += 1
-        return index
+    def directive(self, node):
+        """Follow the nesting of ifdef sections, then walk the directive"""
+        kind, name = node["kind"], node.get("expr", {}).get("name", {}).get("text", "")
+        checker = name == "SYNTHESIS" if kind == "IfNDefDirective" else bool(
+            CHECKER_MACRO.search(name))
+        if kind in ("IfDefDirective", "IfNDefDirective"):
+            self.nesting.append(checker)
+        elif kind in ("ElsIfDirective", "ElseDirective"):
+            self.nesting[-1] = checker
+        elif kind == "EndIfDirective":
+            self.nesting.pop()
+        if checker and kind != "IfNDefDirective":
+            self.macros.add(name)
+        for key, value in node.items():
+            self.walk(value, "disabled" if key == "disabledTokens" else "")
 
-    def names(self, start, end):
-        return [self.word(index) for index in range(start, end)
-                if re.match(r"[A-Za-z_]", self.word(index)) and self.word(index) not in KEYWORDS
-                and self.word(index - 1) not in (".", "::") and self.word(index + 1) != "::"]
 
-    def note(self, start, end, targets, context, reads=None):
-        """Record the reads of tokens start to end and the lines they stand on"""
-        for name in self.names(start, end) if reads is None else reads:
-            self.reads.append((name, frozenset(targets), context))
-        for index in range(start, end):
-            line = self.tokens[index][1]
-            if context == "check":
-                self.check_lines.add(line)
-            elif context == "logic":
-                self.line_targets.setdefault(line, set()).update(targets)
+def lines(node):
+    """(file, line) of each line that an AST node spans"""
+    if isinstance(node, list):
+        return set().union(set(), *map(lines, node))
+    if not isinstance(node, dict):
+        return set()
+    if "source_line_start" in node:
+        return {(node["source_file_start"], line)
+                for line in range(node["source_line_start"], node["source_line_end"] + 1)}
+    return lines(list(node.values()))
 
-    def assertion(self, index):
-        """Index past an assertion statement with its action blocks"""
-        start = index
-        index = self.find(index, ("(", ";"))
-        if self.word(index) == "(":
-            index = self.past(index)
-        if self.word(index) not in (";", "else", ""):
-            index = self.statement(index, "check")[0]
-        elif self.word(index) == ";":
-            index += 1
-        if self.word(index) == "else":
-            index = self.statement(index + 1, "check")[0]
-        self.note(start, index, (), "check")
-        return index
 
-    def simple(self, index, context):
-        """Index past an assignment or call, and the signals it assigns"""
-        end = self.find(index, (";",))
-        operator = self.find(index, ASSIGN_OPS)
-        if operator >= end:
-            operator = self.find(index, ("++", "--"))
-        word = self.word(index)
-        if word.startswith("$") or operator >= end:
-            kind = "check" if word in CHECK_TASKS or context == "check" else "sink"
-            self.note(index, end, (), kind)
-            return end + 1, set()
-        targets = set()
-        reads = []
-        depth = 0
-        for position in range(index, operator):
-            text = self.word(position)
-            if text == "[":
-                depth += 1
-            elif text == "]":
-                depth -= 1
-            elif self.names(position, position + 1):
-                if depth:
-                    reads.append(text)
-                else:
-                    targets.add(text)
-        reads += self.names(operator + 1, end)
-        self.targets |= targets
-        self.note(index, end, targets, context, reads)
-        return end + 1, targets
+class Design:
+    """Who reads and assigns what in the elaborated design, to find the signals only checks read"""
 
-    def statement(self, index, context):
-        """Parse one procedural statement; return the index past it and its targets"""
-        if context == "logic" and index < len(self.tokens) and self.tokens[index][2]:
-            context = "check"
-        word = self.word(index)
-        if word == "":
-            return index, set()
-        if word == ";":
-            return index + 1, set()
-        if word in ("unique", "unique0", "priority"):
-            return self.statement(index + 1, context)
-        if word == "begin":
-            index += 3 if self.word(index + 1) == ":" else 1
-            targets = set()
-            while self.word(index) not in ("end", ""):
-                index, found = self.statement(index, context)
-                targets |= found
-            index += 3 if self.word(index + 1) == ":" else 1
-            return index, targets
-        if word in ASSERT_WORDS:
-            return self.assertion(index), set()
-        if word == "if":
-            head = self.past(index + 1)
-            index_after, targets = self.statement(head, context)
-            if self.word(index_after) == "else":
-                index_after, found = self.statement(index_after + 1, context)
-                targets |= found
-            self.note(index, head, targets, context)
-            return index_after, targets
-        if word in ("case", "casez", "casex"):
-            head = self.past(index + 1)
-            position = head + (1 if self.word(head) == "inside" else 0)
-            targets = set()
-            while self.word(position) not in ("endcase", ""):
-                label = position
-                if self.word(position) == "default":
-                    position += 2 if self.word(position + 1) == ":" else 1
-                else:
-                    position = self.find(position, (":",)) + 1
-                position, found = self.statement(position, context)
-                end = label + 1 if self.word(label) == "default" else self.find(label, (":",))
-                self.note(label, end, found, context)
-                targets |= found
-            self.note(index, head, targets, context)
-            return position + 1, targets
-        if word in ("for", "foreach", "while", "repeat"):
-            head = self.past(index + 1)
-            index_after, targets = self.statement(head, context)
-            self.note(index, head, targets, context)
-            return index_after, targets
-        if word == "forever":
-            return self.statement(index + 1, context)
-        if word in DATA_TYPES:
-            end = self.find(index, (";",))
-            self.note(index, end, (), "sink")
-            return end + 1, set()
-        return self.simple(index, context)
+    def __init__(self, files, syntax, tops=()):
+        options = [f"-D{name}" for name in sorted(syntax.macros)]
+        options += [f"--top={top}" for top in tops]
+        tree = json.loads(slang(files, *options, "--ast-json={0}", "--ast-json-source-info")[0])
+        self.syntax, self.reads, self.logic = syntax, [], {}
+        self.checks = syntax.checks | syntax.sections
+        self.targets, self.ports, self.bodies = set(), set(), set()
+        self.member(tree["design"], False)
+        self.tops = [top["name"] for top in tree["design"]["members"] if top["kind"] == "Instance"]
+        self.unreached = [module["name"] for module in tree["definitions"]
+                          if module["definitionKind"] == "Module" and module["name"] not in
+                          self.bodies and os.path.relpath(module["source_file"]) in files]
 
-    def item(self, index, context):
-        """Parse one module item; return the index past it"""
-        if context == "logic" and index < len(self.tokens) and self.tokens[index][2]:
-            context = "check"
-        word = self.word(index)
-        if word in (";", "generate", "endgenerate"):
-            return index + 1
-        if word == "begin":
-            index += 3 if self.word(index + 1) == ":" else 1
-            while self.word(index) not in ("end", "endmodule", ""):
-                index = self.item(index, context)
-            return index + (3 if self.word(index + 1) == ":" else 1)
-        if word in ("for", "if"):
-            head = self.past(index + 1)
-            self.note(index, head, (), "sink")
-            index = self.item(head, context)
-            if word == "if" and self.word(index) == "else":
-                index = self.item(index + 1, context)
-            return index
-        if word.startswith("always"):
-            index += 1
-            if self.word(index) == "@":
-                index = self.past(index + 1) if self.word(index + 1) == "(" else index + 2
-            return self.statement(index, context)[0]
-        if word in ("initial", "final"):
-            return self.statement(index + 1, "check" if context == "check" else "sink")[0]
-        if word == "assign":
-            return self.simple(index + 1, context)[0]
-        if word in ASSERT_WORDS or (self.word(index + 1) == ":"
-                                    and self.word(index + 2) in ASSERT_WORDS):
-            return self.assertion(index if word in ASSERT_WORDS else index + 2)
-        for blocks, kind in ((CHECK_BLOCKS, "check"), (OTHER_BLOCKS, "sink")):
-            if word in blocks:
-                end = index
-                while self.word(end) not in (blocks[word], ""):
-                    end += 1
-                self.note(index, end + 1, (), kind)
-                return end + 1
-        end = self.find(index, (";",))
-        if word not in DATA_TYPES and self.find(index, ("(",)) < end:
-            self.note(index, end, (), "check" if context == "check" else "sink")
+    def expression(self, node, reads, targets, assigned=False):
+        """Collect the signals that an expression reads and those that it assigns"""
+        if isinstance(node, list):
+            for item in node:
+                self.expression(item, reads, targets, assigned)
+        elif not isinstance(node, dict):
+            return
+        elif node.get("kind") in VALUES:
+            (targets if assigned else reads).add(node["symbol"])
+        elif node.get("kind") == "Assignment":
+            self.expression(node["left"], reads, targets, True)
+            compound = node["left"] if node.get("op") else None
+            self.expression([node["right"], compound], reads, targets)
+        elif node.get("kind") == "UnaryOp" and node["op"] in STEPS:
+            self.expression(node["operand"], reads, targets, True)
+            self.expression(node["operand"], reads, targets)
+        elif assigned and node.get("kind") in ("ElementSelect", "RangeSelect", "MemberAccess"):
+            self.expression(node["value"], reads, targets, True)
+            self.expression([node.get("selector"), node.get("left"), node.get("right")], reads,
+                            targets)
         else:
-            equals = self.find(index, ("=",))
-            if equals < end:
-                self.note(equals + 1, end, (), "sink")
-        return end + 1
+            self.expression(list(node.values()), reads, targets, assigned)
 
-    def parse(self):
-        """Parse the module whose header starts the tokens; return its port names"""
-        index = 2
-        while self.word(index) == "import":
-            index = self.find(index, (";",)) + 1
-        if self.word(index) == "#":
-            index = self.past(index + 1)
-        ports = set()
-        if self.word(index) == "(":
-            end = self.past(index)
-            ports = set(self.names(index, end))
-            index = end
-        index += 1
-        while self.word(index) not in ("endmodule", ""):
-            index = self.item(index, "logic")
-        return ports
+    def note(self, node, targets, kind, reads=None, marks=True):
+        """Record the reads of a node, and its lines as check or as logic that assigns targets"""
+        if reads is None:
+            reads = set()
+            self.expression(node, reads, set())
+        self.reads += [(name, frozenset(targets), kind) for name in reads]
+        if kind == "check":
+            self.checks |= lines(node)
+        elif kind == "logic" and marks:
+            for line in lines(node):
+                self.logic.setdefault(line, []).append(frozenset(targets))
 
-    def check_only(self):
-        """Signals that only checks read, directly or through other such signals"""
-        ports = self.parse()
-        only = self.targets - ports
-        changed = True
-        while changed:
-            changed = False
-            for name, targets, context in self.reads:
-                if name in only and context != "check" and (context == "sink"
-                                                             or not targets <= only):
-                    only.discard(name)
-                    changed = True
-        reached = {name for name, _, context in self.reads if context == "check"} & only
-        changed = True
-        while changed:
-            changed = False
-            for name, targets, context in self.reads:
-                if name in only and name not in reached and targets & reached:
-                    reached.add(name)
-                    changed = True
-        return reached
+    def statement(self, node, check):
+        """Record a statement; return the signals that it assigns and whether it does more"""
+        where = (node.get("source_file_start"), node.get("source_line_start"))
+        if check or where in self.syntax.sections or node.get("kind") in CHECKS:
+            self.note(node, (), "check")
+            return set(), False
+        if any(key in node for key in BRANCHES):
+            targets, effect, heads = set(), False, []
+            for key, value in node.items():
+                if key not in BRANCHES:
+                    heads.append(value)
+                    continue
+                for branch in value if isinstance(value, list) else [value] if value else []:
+                    found, more = self.statement(branch, check)
+                    targets |= found
+                    effect |= more
 
-    def lines(self, logic_only):
-        """Lines of check statements and of the logic whose signals only checks read"""
-        signals = self.check_only()
-        found = {line for line, targets in self.line_targets.items()
-                 if targets and targets <= signals}
-        return found if logic_only else found | self.check_lines
+            # Give the conditions the signals of their branches, but no line to an event control
+            marks = node.get("kind") != "Timed"
+            self.note(heads, targets, "sink" if effect else "logic", marks=marks)
+            return targets, effect
+        if node.get("kind") in QUIET:
+            return set(), False
+        reads, targets = set(), set()
+        self.expression(node, reads, targets)
+        self.targets |= targets
+        self.note(node, targets, "logic" if targets else "sink", reads)
+        return targets, not targets
+
+    def member(self, node, check):
+        """Record the members of a scope and of the scopes below it"""
+        if isinstance(node, list):
+            for item in node:
+                self.member(item, check)
+            return
+        if not isinstance(node, dict):
+            return
+        kind = node.get("kind")
+        check = check or (node.get("source_file"), node.get("source_line")) in self.syntax.sections
+        sink = "check" if check else "sink"
+        if kind in VALUES or kind == "Subroutine":
+            self.note(node, (), sink)
+        elif kind == "CheckerInstance":
+            self.note(node, (), "check")
+        elif kind == "Instance":
+            body = node["body"]
+            self.bodies.add(body["name"] if isinstance(body, dict) else body.split(" ", 1)[1])
+            self.note([connection.get("expr") for connection in node["connections"]], (), sink)
+            self.member(body, check)
+        elif kind == "ProceduralBlock" and node["procedureKind"] in ("Initial", "Final"):
+            self.note(node["body"], (), sink)
+        elif kind == "ProceduralBlock":
+            self.statement(node["body"], check)
+        elif kind == "ContinuousAssign":
+            self.statement(node["assignment"], check)
+        elif kind == "Port":
+            self.ports.add(node["internalSymbol"])
+        elif kind in ("Variable", "Net"):
+            self.note(node.get("initializer"), (), sink)
+
+            # Count a name in the text of another ifdef section as a read
+            if (node["source_file"], node["name"]) in self.syntax.names:
+                self.reads.append((f"{node['addr']} {node['name']}", frozenset(), "sink"))
+        elif not node.get("isUninstantiated"):
+            self.member(list(node.values()), check)
+
+    def flagged(self):
+        """(file, line) of the logic whose every assignment feeds only checks"""
+
+        # Drop the signals that something other than a check or such a signal reads
+        only = self.targets - self.ports
+        while dropped := {name for name, targets, kind in self.reads if name in only and (
+                kind == "sink" or kind == "logic" and not targets <= only)}:
+            only -= dropped
+
+        # Keep those that a check reads, directly or through other such signals
+        reached = {name for name, _, kind in self.reads if kind == "check"} & only
+        while found := {name for name, targets, _ in self.reads
+                        if name in only and targets & reached} - reached:
+            reached |= found
+        return {line for line, assigned in self.logic.items()
+                if all(targets and targets <= reached for targets in assigned)}
 
 
-def checker_lines(path, logic_only=False):
-    """Line numbers of the file that only feed an assertion, cover or checker"""
-    with open(path) as handle:
-        tokens = tokenize(handle.read())
-    found = set()
-    start = None
-    for index, (word, _, _) in enumerate(tokens):
-        if word == "module" and start is None:
-            start = index
-        elif word == "endmodule" and start is not None:
-            found |= Module(tokens[start:index + 1]).lines(logic_only)
-            start = None
+def checker_lines(files, logic_only=False):
+    """Line numbers of each file that only feed an assertion, cover or checker"""
+    paths = {os.path.relpath(path): path for path in files}
+    syntax = Syntax(sorted(paths))
+    design = Design(sorted(paths), syntax)
+
+    # Elaborate the modules that no top reaches as tops of their own
+    if design.unreached:
+        design = Design(sorted(paths), syntax, design.tops + design.unreached)
+    if design.unreached:
+        sys.exit(f"modules not elaborated: {' '.join(design.unreached)}")
+    found = {path: set() for path in files}
+    for where, number in design.flagged() | (set() if logic_only else design.checks):
+        if os.path.relpath(where) in paths:
+            found[paths[os.path.relpath(where)]].add(number)
     return found
 
 
@@ -422,21 +356,14 @@ def changed_lines(files, since):
 
 def candidates(files, only=None):
     control, data = [], []
+    checks = checker_lines(files)
     for path in files:
-        in_assertion = False
-        checks = checker_lines(path)
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
                 stripped = text.split("//", 1)[0].strip()
-                if re.match(r"^(assert|assume|cover|property|sequence)\b", stripped):
-                    in_assertion = True
-                if in_assertion:
-                    if stripped.endswith(";") or stripped.startswith("endproperty"):
-                        in_assertion = False
-                    continue
                 if not stripped or SKIP.match(stripped) or "$error" in stripped:
                     continue
-                if number in checks:
+                if number in checks[path]:
                     continue
                 if only is not None and number not in only[path]:
                     continue
@@ -475,10 +402,11 @@ def main():
 
     # List the lines of logic that only checks read
     if args.list_checker_lines:
+        found = checker_lines(args.files, logic_only=True)
         for path in sorted(args.files):
             with open(path) as handle:
                 text = handle.read().split("\n")
-            for number in sorted(checker_lines(path, logic_only=True)):
+            for number in sorted(found[path]):
                 print(f"{path}:{number}: {text[number - 1].strip()}")
         return 0
     if not (args.unit and args.count and args.test):
