@@ -130,9 +130,20 @@ endif
 build-top-cfg%:
 	@$(MAKE) --no-print-directory $(TOP_BUILD)/cfg$*/tb_top
 
-$(TOP_BUILD)/rs_vectors.txt: dv/tests/gen_rs_vectors.py
-	@mkdir -p $(@D)
-	@flock $(TOP_BUILD)/rs_vectors.lock sh -c 'test -s $@ -a $@ -nt $< || python3 $< $@ --seed 1'
+# The RS vectors of the top-level and RS codec testbenches are written together, in one
+# Python process, because galois compiles its field arithmetic once in each process.
+# Whichever target comes first writes both, under a lock, and the runner skips every
+# output that is newer than its generator.
+RS_VECTORS_ALL := dv/tests/gen_rs_all.py
+rs_vectors_all = @mkdir -p $(TOP_BUILD) $(RS_VECTORS) && flock $(TOP_BUILD)/rs_vectors.lock \
+  python3 $(RS_VECTORS_ALL) --top $(TOP_BUILD)/rs_vectors.txt --top-seed 1 \
+  --unit $(RS_VECTORS) --unit-seed $(RS_SEED)
+
+$(TOP_BUILD)/rs_vectors.txt: dv/tests/gen_rs_vectors.py $(RS_VECTORS_ALL)
+	$(rs_vectors_all)
+
+$(RS_VECTORS)/done: $(RS_UNIT_DIR)/gen_rs_vectors.py $(RS_VECTORS_ALL)
+	$(rs_vectors_all)
 
 # Line that follows every top-level test in its log, with its wall and CPU time: test, seed
 top_time_line = Time of $(1) with seed $(2): %R s wall, %U s user, %S s system

@@ -26,12 +26,12 @@ def galois_code(t):
     return galois.ReedSolomon(255, 255 - 2 * t, c=0, field=FIELD)
 
 
-def main():
+def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("output")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=6)
-    args = parser.parse_args()
+    args = parser.parse_args(argv)
     rng = random.Random(args.seed)
     lines = 0
     with open(args.output, "w") as out:

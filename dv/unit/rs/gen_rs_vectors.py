@@ -207,12 +207,12 @@ def build_encoder(rng, coder, path):
     print(f"wrote {len(records)} encoder codewords to {path.name}")
 
 
-def main():
+def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--detect", type=int, default=10000)
-    args = parser.parse_args()
+    args = parser.parse_args(argv)
     args.out.mkdir(parents=True, exist_ok=True)
 
     start = time.time()

@@ -20,13 +20,9 @@ RS_SOURCES := \
 UNIT_TESTS += test-rs
 COVERAGE_RUNS += test-rs.main.$(RS_SEED)
 
-# Vectors of the fixed seed, written once and kept while the generator is unchanged
+# Vectors of the fixed seed, written once and kept while the generator is unchanged.
+# Their rule in dv/tb/top.mk writes them together with the top-level vectors.
 RS_VECTORS := $(RS_BUILD)/vectors-seed$(RS_SEED)
-
-$(RS_VECTORS)/done: $(RS_UNIT_DIR)/gen_rs_vectors.py
-	@mkdir -p $(@D)
-	python3 $< --out $(@D) --seed $(RS_SEED)
-	@touch $@
 
 .PHONY: test-rs
 test-rs: $(RS_VECTORS)/done
