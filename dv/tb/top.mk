@@ -7,12 +7,15 @@ TOP_FILE_LISTS = $(wildcard rtl/ground.f rtl/flight.f dv/macros/macros.f)
 TOP_RTL_SOURCES = $(call list_sources,$(TOP_FILE_LISTS))
 TOP_CPP = $(filter-out %_check.cpp,$(wildcard dv/model/*.cpp dv/model/mem/*.cpp dv/tests/*.cpp))
 TOP_HEADERS = $(wildcard dv/model/*.h dv/model/mem/*.h dv/tests/*.h)
-TOP_CXXFLAGS := -O1 -std=c++17 -fPIC -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests \
+TOP_CXXFLAGS := -O1 -std=c++17 -fPIC -Idv/model -Idv/tests \
   -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 TOP_TIMEOUT ?= 900
 
 # The C++ harness is compiled once, as position-independent objects, and linked into
-# every Verilator build and into the simulator's DPI library
+# every Verilator build and into the simulator's DPI library. Each object goes through
+# the compiler cache and depends on the headers that the compiler found it to include.
+# Its paths are relative to the tree, so that a mutant copy hits the cache and reads
+# dependency files that name its own sources.
 TOP_HARNESS := $(TOP_BUILD)/harness
 TOP_HARNESS_OBJECTS = $(patsubst %.cpp,$(TOP_HARNESS)/%.o,$(TOP_CPP))
 TOP_HARNESS_STAMP := $(TOP_HARNESS)/objects.stamp
@@ -111,9 +114,11 @@ else
 $(TOP_HARNESS_STAMP): $(TOP_HARNESS_OBJECTS)
 	@touch $@
 
-$(TOP_HARNESS)/%.o: %.cpp $(TOP_HEADERS)
+$(TOP_HARNESS)/%.o: %.cpp
 	@mkdir -p $(@D)
-	g++ $(TOP_CXXFLAGS) -c -o $@ $(CURDIR)/$<
+	$(OBJCACHE) g++ $(TOP_CXXFLAGS) -MMD -MP -c -o $@ $<
+
+-include $(TOP_HARNESS_OBJECTS:.o=.d)
 
 $(TOP_BUILD)/cfg%/tb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_FILE_LISTS) $(TOP_RTL_SOURCES) \
     $(TOP_HARNESS_STAMP)
