@@ -4,6 +4,7 @@ RAM_UNIT_DIR := dv/unit/ram
 RAM_BUILD ?= build/test-ram
 RAM_SEED ?= 1
 RAM_LOG ?= build/logs/test-ram.log
+RAM_OPT = $(VERILATOR_OPT_SHORT)
 RAM_FILES := $(shell cat dv/macros/macros.f) rtl/common/cpn_ram_1r1w.sv rtl/common/cpn_ram_1p.sv \
 	$(RAM_UNIT_DIR)/tb_ram.sv
 
@@ -19,7 +20,7 @@ test-ram:
 	@mkdir -p $(RAM_BUILD) $(dir $(RAM_LOG)) $(COVERAGE_DATA)
 	@: > $(RAM_LOG)
 	@echo "test-ram: building the testbench" | tee -a $(RAM_LOG)
-	@verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDSIGNAL -CFLAGS -O1 -j 2 \
+	@verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDSIGNAL $(RAM_OPT) $(VERILATOR_JOBS) \
 	  $(COVERAGE_VERILATOR_FLAGS) \
 	  --x-assign unique --x-initial unique -Mdir $(RAM_BUILD)/obj --top-module tb_ram \
 	  $(RAM_FILES) > $(RAM_BUILD)/verilate.log 2>&1 || \
