@@ -7,12 +7,18 @@ TOP_FILE_LISTS = $(wildcard rtl/ground.f rtl/flight.f dv/macros/macros.f)
 TOP_RTL_SOURCES = $(call list_sources,$(TOP_FILE_LISTS))
 TOP_CPP = $(filter-out %_check.cpp,$(wildcard dv/model/*.cpp dv/model/mem/*.cpp dv/tests/*.cpp))
 TOP_HEADERS = $(wildcard dv/model/*.h dv/model/mem/*.h dv/tests/*.h)
-TOP_CXXFLAGS := -O1 -std=c++17 -fPIC -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests \
+TOP_CXXFLAGS := -O1 -std=c++17 -fPIC -Idv/model -Idv/tests \
   -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 TOP_TIMEOUT ?= 900
 
 # The C++ harness is compiled once, as position-independent objects, and linked into
-# every Verilator build and into the simulator's DPI library
+# every Verilator build and into the simulator's DPI library. Each object goes through
+# the compiler cache and depends on the headers that the compiler found it to include.
+# Its paths are relative to the tree, so that a mutant copy hits the cache and reads
+# dependency files that name its own sources. The cache runs in depend mode, taking
+# the headers from the dependency file instead of running the preprocessor on a miss.
+# Compiling the 41 objects into an empty cache took 99 CPU seconds in the default
+# mode, 87 in depend mode and 92 without the cache, in single runs on a loaded machine.
 TOP_HARNESS := $(TOP_BUILD)/harness
 TOP_HARNESS_OBJECTS = $(patsubst %.cpp,$(TOP_HARNESS)/%.o,$(TOP_CPP))
 TOP_HARNESS_STAMP := $(TOP_HARNESS)/objects.stamp
@@ -111,9 +117,11 @@ else
 $(TOP_HARNESS_STAMP): $(TOP_HARNESS_OBJECTS)
 	@touch $@
 
-$(TOP_HARNESS)/%.o: %.cpp $(TOP_HEADERS)
+$(TOP_HARNESS)/%.o: %.cpp
 	@mkdir -p $(@D)
-	g++ $(TOP_CXXFLAGS) -c -o $@ $(CURDIR)/$<
+	CCACHE_DEPEND=1 $(OBJCACHE) g++ $(TOP_CXXFLAGS) -MMD -MP -c -o $@ $<
+
+-include $(TOP_HARNESS_OBJECTS:.o=.d)
 
 $(TOP_BUILD)/cfg%/tb_top: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_FILE_LISTS) $(TOP_RTL_SOURCES) \
     $(TOP_HARNESS_STAMP)
@@ -130,9 +138,20 @@ endif
 build-top-cfg%:
 	@$(MAKE) --no-print-directory $(TOP_BUILD)/cfg$*/tb_top
 
-$(TOP_BUILD)/rs_vectors.txt: dv/tests/gen_rs_vectors.py
-	@mkdir -p $(@D)
-	@flock $(TOP_BUILD)/rs_vectors.lock sh -c 'test -s $@ -a $@ -nt $< || python3 $< $@ --seed 1'
+# The RS vectors of the top-level and RS codec testbenches are written together, in one
+# Python process, because galois compiles its field arithmetic once in each process.
+# Whichever target comes first writes both, under a lock, and the runner skips every
+# output that is newer than its generator.
+RS_VECTORS_ALL := dv/tests/gen_rs_all.py
+rs_vectors_all = @mkdir -p $(TOP_BUILD) $(RS_VECTORS) && flock $(TOP_BUILD)/rs_vectors.lock \
+  python3 $(RS_VECTORS_ALL) --top $(TOP_BUILD)/rs_vectors.txt --top-seed 1 \
+  --unit $(RS_VECTORS) --unit-seed $(RS_SEED)
+
+$(TOP_BUILD)/rs_vectors.txt: dv/tests/gen_rs_vectors.py $(RS_VECTORS_ALL)
+	$(rs_vectors_all)
+
+$(RS_VECTORS)/done: $(RS_UNIT_DIR)/gen_rs_vectors.py $(RS_VECTORS_ALL)
+	$(rs_vectors_all)
 
 # Line that follows every top-level test in its log, with its wall and CPU time: test, seed
 top_time_line = Time of $(1) with seed $(2): %R s wall, %U s user, %S s system
