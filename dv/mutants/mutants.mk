@@ -52,11 +52,11 @@ MUTANT_CASE_test-top-cfg0 := top-sim-list TOP_RUN_CFG=0 TOP_RUN_TESTS={case} \
 # Lines by which a testbench reports a failed check, by test target. Each adds to
 # the errors of its run, which then fails, so a row's run stops at the first of
 # them. After a lost or wrong response the packet path testbench otherwise waits
-# out the watchdog of its case (400,000 cycles) before the case fails. The scan
-# network testbench has no such item, because its recipe writes the output of a
-# run to a file and prints it only when the run ends.
-MUTANT_ERROR_TARGETS := test-pkt
+# out the watchdog of its case (400,000 cycles) before the case fails, and the
+# scan network testbench finishes the case and every case after it.
+MUTANT_ERROR_TARGETS := test-pkt test-scan-net
 MUTANT_ERROR_test-pkt := ^ERROR at cycle
+MUTANT_ERROR_test-scan-net := ^ +error at cycle [0-9]+:
 
 # Options of the runner that the mutants target passes on with the case runs
 MUTANT_CASE_RUNS = $(foreach target,$(MUTANT_CASE_TARGETS),--case-run "$(target)=$(MUTANT_CASE_$(target))") \

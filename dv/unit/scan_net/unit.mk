@@ -24,6 +24,10 @@ SCAN_NET_OPT = $(VERILATOR_OPT_SHORT)
 # Plusargs of every run, such as +case=capture to run one group of cases
 SCAN_NET_ARGS ?=
 
+# Line-buffer a run's output, so that its lines are printed as they come and a
+# mutant run can stop at its first failed check
+SCAN_NET_LINES := $(if $(shell command -v stdbuf),stdbuf -oL)
+
 COVERAGE_RUNS += $(foreach build,$(SCAN_NET_BUILDS),test-scan-net.$(build).$(call scan_net_word,$(build),5))
 
 scan_net_word = $(word $(2),$(SCAN_NET_$(1)))
@@ -44,9 +48,10 @@ $(SCAN_NET_DIR)/%/Vtb_scan_net: $(SCAN_NET_SOURCES)
 $(SCAN_NET_DIR)/%.log: $(SCAN_NET_DIR)/%/Vtb_scan_net
 	@echo "Running scan network testbench $*"
 	@mkdir -p $(COVERAGE_DATA)
-	@set -o pipefail; timeout 300 $< +seed=$(call scan_net_word,$*,5) $(SCAN_NET_ARGS) \
-	  $(call coverage_file,test-scan-net.$*.$(call scan_net_word,$*,5)) 2>&1 | sed 's/^\(PASS\|FAIL\) /\1 scan_net_$*_/' > $@.tmp; \
-	  status=$$?; cat $@.tmp; mv $@.tmp $@; \
+	@set -o pipefail; $(SCAN_NET_LINES) timeout 300 $< +seed=$(call scan_net_word,$*,5) $(SCAN_NET_ARGS) \
+	  $(call coverage_file,test-scan-net.$*.$(call scan_net_word,$*,5)) 2>&1 \
+	  | sed -u 's/^\(PASS\|FAIL\) /\1 scan_net_$*_/' | tee $@.tmp; \
+	  status=$$?; mv $@.tmp $@; \
 	  grep -q "scan network testbench done: 0 errors" $@ && ! grep -q "%Error" $@ && [ $$status -eq 0 ]
 
 test-scan-net: | $(LOGS)
