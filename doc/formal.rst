@@ -743,9 +743,11 @@ one is not run, and the runner says so.
    * - M06
      - ``miter_scan_net`` on a one-node network, abc pdr, not run by
        ``make formal``
-     - Waived by argument, with the reason in ``dv/mutants/mutants.csv``.
-       The proof did not finish in 45 minutes at B = 32 nor in 19 minutes at
-       B = 8, and it must relate the root's counters and every host's logs
-       across the two copies, which is far beyond the time ``make formal``
-       may take. Run it by hand with ``python3 dv/formal/prove_mutant.py
-       M06``.
+     - Not needed, because simulation kills the mutant. The root's
+       assertion that no run abort marker falls inside a pattern fails in
+       ``make test-scan-net SCAN_NET_BUILDS=n1_b32
+       SCAN_NET_ARGS=+case=lbist``, and that is the row's test and case in
+       ``dv/mutants/mutants.csv``. The proof did not finish in 45 minutes at
+       B = 32 nor in 19 minutes at B = 8, because it must relate the root's
+       counters and every host's logs across the two copies. Run it by hand
+       with ``python3 dv/formal/prove_mutant.py M06``.

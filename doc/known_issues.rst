@@ -113,11 +113,7 @@ Weaknesses
      - Mutant M17 changes a reset value that no port can observe and keeps
        its waiver in ``dv/mutants/mutants.csv``. It is proved equivalent to
        the RTL by ``dv/formal/prove_mutant.py`` (SymbiYosys, unbounded),
-       which ``make formal`` reruns. M06 also keeps the waiver text that
-       argues it unobservable at the ports, but every recent run killed it
-       through the root's own assertion that no run abort marker falls
-       inside a pattern (``test-scan-net``, ``lbist_abort_during_read``),
-       so the text is not used. Its proof did not finish in 45 minutes.
+       which ``make formal`` reruns.
    * - Soft-repair table under heavy noise
      - The table has 16 entries. When it is full, an event for a new column
        lowers every count by one and is dropped, so a failing column that
