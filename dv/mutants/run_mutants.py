@@ -314,7 +314,7 @@ def apply_fault(row, work):
 
 def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_runs,
             control=False, error_marks=None):
-    """Returns the row, its outcome, its log, its seconds and CPU seconds, and a note"""
+    """Returns the row, its outcome, its log, its start and end, its CPU seconds and a note"""
     start = time.time()
     error_mark = (error_marks or {}).get(test_words(row)[0])
     work = os.path.join(root, row["id"])
@@ -369,11 +369,11 @@ def run_row(row, root, timeout, jobs, make_args, row_args, reuse, known, case_ru
                 break
     finally:
         jobs.release(token)
-    seconds = time.time() - start
+    end = time.time()
     log_path = keep_log(work, log_path)
     if note.startswith("its test without"):
         outcome = note
-    return row, outcome, log_path, seconds, cpu, note
+    return row, outcome, log_path, start, end, cpu, note
 
 
 def row_order(rows, heavy):
@@ -502,11 +502,13 @@ def main():
                                row["id"] in control, error_marks)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, log, seconds, cpu, note = future.result()
+            row, outcome, log, row_start, row_end, cpu, note = future.result()
+            seconds = row_end - row_start
             total_cpu += cpu
             times.append((cpu, seconds, row["id"], row["test"]))
             label = f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
-            spent = f"{seconds:.0f} s, {cpu:.0f} CPU s"
+            spent = (f"from {row_start - start:.0f} s to {row_end - start:.0f} s, "
+                     f"{seconds:.0f} s, {cpu:.0f} CPU s")
             if note.startswith("its case"):
                 fallbacks.append(f"{row['id']}: {note}")
             if outcome == "killed":
@@ -523,9 +525,12 @@ def main():
                       flush=True)
     jobs.close()
 
-    print(f"Costliest rows, of {time.time() - start:.0f} s and {total_cpu:.0f} CPU s in all:")
+    wall = time.time() - start
+    print(f"Costliest rows, of {wall:.0f} s and {total_cpu:.0f} CPU s in all:")
     for cpu, seconds, row_id, test in sorted(times, reverse=True)[:10]:
         print(f"  {cpu:6.0f} CPU s {seconds:6.0f} s  {row_id} {test}")
+    print(f"Mutant rows took {total_cpu:.0f} CPU s in {wall:.0f} s on {args.jobs} jobs, "
+          f"{total_cpu / max(wall, 1):.2f} CPU s per second")
     for line in fallbacks:
         print(f"Case did not kill: {line}")
     list_faults(faults, args.table)
