@@ -42,14 +42,17 @@ import argparse
 import concurrent.futures
 import csv
 import ctypes
+import fcntl
 import os
 import re
 import resource
 import shlex
 import shutil
 import signal
+import struct
 import subprocess
 import sys
+import termios
 import threading
 import time
 
@@ -70,6 +73,9 @@ BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+:\d+(:\d+)?: (fatal )?erro
 WALL_CLOCK_EXIT = re.compile(r"\(exit (124|137)\)")
 
 PR_SET_CHILD_SUBREAPER = 36
+
+# Seconds that a stopped row's makes have to give back their slots and exit
+STOP_GRACE = 30
 
 
 def copy_tree(destination, reuse=()):
@@ -153,65 +159,81 @@ def judge_line(line, state, known=frozenset(), error_mark=None):
     return None
 
 
-def descendants(pid):
-    """Every live process below pid, read from /proc"""
-    found = []
-    pending = [pid]
-    while pending:
-        parent = pending.pop()
+def session_processes(session):
+    """Every process of a session as pid: (parent pid, name, state), read from /proc"""
+    found = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
         try:
-            tasks = os.listdir(f"/proc/{parent}/task")
+            with open(f"/proc/{entry}/stat") as handle:
+                stat = handle.read()
         except OSError:
             continue
-        for task in tasks:
-            try:
-                with open(f"/proc/{parent}/task/{task}/children") as handle:
-                    children = [int(child) for child in handle.read().split()]
-            except OSError:
-                continue
-            found.extend(children)
-            pending.extend(children)
+        name = stat[stat.index("(") + 1:stat.rindex(")")]
+        fields = stat[stat.rindex(")") + 2:].split()
+        if int(fields[3]) == session:
+            found[int(entry)] = (int(fields[1]), name, fields[0])
     return found
 
 
 class Stopper:
     """Stops a row's make and everything below it, and counts their CPU time.
 
-    Processes under timeout(1) run in a process group of their own, so the tree is
-    read from /proc and every process in it is killed. The runner is the
-    subreaper of that tree, so the processes whose parents die with them are
-    reaped here and their CPU time is counted with the row's.
+    A make killed outright keeps the job server slots that it took for its jobs,
+    and the runner then runs fewer rows than it has slots for the rest of the run.
+    The stopper therefore kills only the processes without children that are not
+    makes, pass after pass, so that every make sees its jobs fail, gives its slots
+    back and exits. Past STOP_GRACE seconds it kills whatever is left. The row's
+    processes are found by their session, which timeout(1) keeps, so none that
+    lost its parent is missed. The runner is the subreaper of the session, so the
+    processes whose parents died first are reaped here and their CPU time is
+    counted with the row's.
     """
 
     def __init__(self, proc):
         self.proc = proc
         self.lock = threading.Lock()
-        self.stopped = False
-        self.orphans = []
+        self.thread = None
+        self.forced = False
+        self.orphans = set()
+
+    def start(self):
+        """Stop the row on a thread of its own, so that its output is still read"""
+        with self.lock:
+            if self.thread is None:
+                self.thread = threading.Thread(target=self.stop)
+                self.thread.start()
 
     def stop(self):
-        with self.lock:
-            self.stopped = True
-            for _ in range(50):
-                tree = descendants(self.proc.pid)
-                if not tree:
-                    break
-                for pid in tree:
+        deadline = time.time() + STOP_GRACE
+        runner = os.getpid()
+        while True:
+            processes = session_processes(self.proc.pid)
+            self.orphans.update(pid for pid, (parent, _, _) in processes.items()
+                                if parent == runner and pid != self.proc.pid)
+            live = {pid: item for pid, item in processes.items() if item[2] != "Z"}
+            if not live:
+                break
+            parents = {parent for parent, _, _ in live.values()}
+            forced = time.time() > deadline
+            self.forced = self.forced or forced
+            for pid, (_, name, _) in live.items():
+                if forced or (pid not in parents and name != "make"):
                     try:
                         os.kill(pid, signal.SIGKILL)
                     except OSError:
                         pass
-                self.orphans.extend(tree)
-                time.sleep(0.05)
-            try:
-                os.kill(self.proc.pid, signal.SIGKILL)
-            except OSError:
-                pass
+            time.sleep(0.05)
+
+    def join(self):
+        if self.thread is not None:
+            self.thread.join()
 
     def reap_orphans(self):
-        """CPU seconds of the killed processes that were handed to the runner"""
+        """CPU seconds of the stopped processes that were handed to the runner"""
         seconds = 0.0
-        for pid in set(self.orphans):
+        for pid in self.orphans:
             try:
                 reaped, _, usage = os.wait4(pid, 0)
             except ChildProcessError:
@@ -219,6 +241,15 @@ class Stopper:
             if reaped:
                 seconds += usage.ru_utime + usage.ru_stime
         return seconds
+
+
+def free_slots(jobs):
+    """Slots waiting in the job server's pipe, read without taking them"""
+    handle = os.open(jobs.path, os.O_RDONLY | os.O_NONBLOCK)
+    try:
+        return struct.unpack("i", fcntl.ioctl(handle, termios.FIONREAD, b"\0" * 4))[0]
+    finally:
+        os.close(handle)
 
 
 def run_step(command, cwd, log, timeout, jobs, known, error_mark=None):
@@ -237,7 +268,7 @@ def run_step(command, cwd, log, timeout, jobs, known, error_mark=None):
 
     def expire():
         state["outcome"] = "timeout"
-        stopper.stop()
+        stopper.start()
 
     timer = threading.Timer(timeout, expire)
     timer.start()
@@ -249,10 +280,14 @@ def run_step(command, cwd, log, timeout, jobs, known, error_mark=None):
                     and judge_line(line, state, known, error_mark) == "killed"):
                 state["outcome"] = "killed"
                 log.write(f"mutant runner: stopped at the first kill: {line}")
-                stopper.stop()
+                stopper.start()
     finally:
         timer.cancel()
         proc.stdout.close()
+    stopper.join()
+    if stopper.forced:
+        log.write(f"mutant runner: killed what was left after {STOP_GRACE} s, so its "
+                  "makes may have kept job server slots\n")
     _, status, usage = os.wait4(proc.pid, 0)
     proc.returncode = os.waitstatus_to_exitcode(status)
     seconds = usage.ru_utime + usage.ru_stime + stopper.reap_orphans()
@@ -523,6 +558,12 @@ def main():
                 bad += 1
                 print(f"FAIL mutant-{row['id']} {outcome} ({label}) {spent}, log {log}",
                       flush=True)
+
+    # Report slots that a stopped make kept, which left the run short of jobs
+    returned = free_slots(jobs)
+    if returned != args.jobs:
+        print(f"Job server: {returned} of {args.jobs} slots came back, so rows ran on fewer "
+              "jobs than given")
     jobs.close()
 
     wall = time.time() - start
