@@ -45,7 +45,6 @@ import ctypes
 import fcntl
 import os
 import re
-import resource
 import shlex
 import shutil
 import signal
