@@ -30,7 +30,9 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     parser.add_argument("--proofs", default="dv/formal/mutant_proofs.csv")
     parser.add_argument("--depth", type=int, default=20)
-    parser.add_argument("--engine", default="abc pdr")
+    # PDR without the anytime schedule, whose wall-clock slices make the
+    # CPU time follow the load of the machine
+    parser.add_argument("--engine", default="abc pdr -l")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--out", default="build/formal")
     args = parser.parse_args()

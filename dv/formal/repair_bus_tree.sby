@@ -9,8 +9,11 @@ prove: mode prove
 cover: mode cover
 cover: depth 16
 
+# The second -l turns off the anytime schedule that SymbiYosys asks PDR
+# for. That schedule gives up on an output after a slice of wall-clock
+# time, so its path and CPU time grew with the load of the machine.
 [engines]
-prove: abc pdr
+prove: abc pdr -l
 cover: smtbmc yices
 
 [script]
