@@ -126,7 +126,7 @@ Scan network section.
      - ``pkt_rollback``: ``cpn_pkt_buf``
      - 2 words, 2 descriptors, packets of 0 to 15 words, reset at any cycle
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 131 s, 92 CPU s; cover 5 s
      - pass
      - ``dv/tb/bind/pkt_buf_props.sv``: ``pkt_rollback_drops_words``,
@@ -167,7 +167,7 @@ Scan network section.
      - ``mutant-M17``: ``cpn_bira_search`` against its mutant
      - the module's default sizes
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 146 s, 101 CPU s
      - pass
      - none (an equivalence)
@@ -209,7 +209,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``repair_word``: ``cpn_mem_wrap``
      - 64 x 8, column mux 4, 2 spare columns, 1 spare row, upsets as above
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 28 s; cover 9 s
      - pass
      - ``dv/tb/bind/repair_word_props.sv``: ``repair_load_taken``,
@@ -223,7 +223,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``node_cfg``: ``cpn_node``
      - node index 1, any records, upsets as above
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 14 s; cover 3 s
      - pass
      - ``dv/tb/bind/node_cfg_props.sv``: ``node_switch_named``,
@@ -234,7 +234,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``root_cfg``: ``cpn_net_root``
      - 2 nodes, B = 8, upsets as above
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 12 s; cover 4 s
      - pass
      - ``voted_write_taken`` and the assertions of ``cpn_tmr_reg``
@@ -246,7 +246,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``repair_bus``: ``cpn_repair_bus``
      - 2 macros, 5 sources, stub wrappers answering one cycle later
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 74 s; cover 5 s
      - pass
      - ``dv/tb/bind/repair_bus_props.sv``: ``repair_bus_round_robin``,
@@ -257,7 +257,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``repair_bus_tree``: ``cpn_repair_bus``
      - 9 macros, 2-bit words
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 86 s; cover 11 s
      - pass
      - as above
@@ -313,7 +313,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - depth 4, 4-bit words, a synchronizer free to capture either value of a
        changing bit
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 53 s; cover 6 s
      - pass
      - ``dv/tb/bind/async_fifo_props.sv``: ``fifo_word_order``,
@@ -326,7 +326,7 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - ``axis_master_hold``: ``cpn_axis_master`` with its ``cpn_egress_close``
      - packets of 1 to 7 words, 4 packet numbers, reset at any cycle
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 52 s; cover included
      - pass
      - the assertions of ``cpn_axis_master`` and ``cpn_egress_close``;
@@ -401,7 +401,7 @@ specification's Logic BIST section.
      - host 1, B = 8, 2 channels, L and C of 1 to 4, N of 1 to 3, any
        configuration, streaming words, records, aborts and resets
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 37 s, 36 CPU s; cover 6 s
      - pass
      - ``dv/tb/bind/lbist_props.sv``: ``lbist_run_shift``, ``lbist_run_ce``,
@@ -416,7 +416,7 @@ specification's Logic BIST section.
      - host 1, all 32 channels, any seed, mask and expected signature, L and C
        of 1 to 4, N of 1 to 3, aborts and resets
      - unbounded
-     - abc pdr
+     - abc pdr -l
      - 15 s, 14 CPU s; cover 3 s
      - pass
      - ``dv/tb/bind/lbist_props.sv``: ``lbist_run_scan_in``,
@@ -528,9 +528,104 @@ seconds at a load of about 20).
 In the 8-core CI run of commit ``6e1f595`` the stage passed all 45 tasks
 in 144 s and 1,101 CPU seconds, against 134 s and 848 CPU seconds for the
 43 tasks of release 1.2 on the same machine. The new ``decompress_inject``
-took 73 of them. Most of the rest of the rise is in tasks that did not
-change (``mutant-M17`` took 94 CPU seconds against 41), most likely because the longest
-tasks now start together and slow each other. This was not measured apart.
+took 73 of them.
+
+Runs of ``make formal JOBS=2`` on two cores that other work also used show
+where the rest went. Release 1.2 (commit ``08f18d3``) took 421 CPU seconds
+and commit ``ba01141`` took 486, of which ``decompress_inject`` took 33.
+The proof models of ``pkt_rollback.prove``, ``ground_egress_hold.prove``,
+``lbist_run.prove``, ``scan_capture_host.prove``, ``scan_gap.bmc`` and
+``mutant-M17`` are the same in both commits, bit for bit, and that of
+``scan_delivery.bmc`` lost 23 of its 47,853 gates when the scan network
+harnesses took their stimulus from ``scan_bus_stimulus.svh``. Side by side,
+``scan_decompress.bmc`` of the two commits took 47 and 44 CPU seconds. The rest of the rise is in
+PDR. SymbiYosys asks ABC's PDR for its anytime schedule, which gives up on
+an output after a slice of wall-clock time and comes back to it in a later
+pass. A busy machine does less work in each slice, so the same model takes
+more passes. ``mutant-M17`` took 20 CPU seconds in the run of release 1.2
+and 40 in that of ``ba01141``, on the same model. The CI runs on 8 cores
+start the costliest tasks together, most of them PDR proofs, which adds to
+the load that each of them sees.
+
+Every PDR proof therefore runs without that schedule (``abc pdr -l``, whose
+second ``-l`` turns it off again), except ``ground_egress_hold``, which
+without it was still open after 550 s, and the five proofs that close in
+one or two seconds. The proof then takes the same path at any load, and two
+runs of one model gave the same invariant and the same number of SAT calls.
+Each task proves the same properties as before, with no bound. The table
+gives the CPU seconds of each changed task with and without the schedule,
+run side by side on the two shared cores at a load of about 11, and the
+fault that made both versions fail on a copy of the RTL kept outside the
+repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Task
+     - With the schedule
+     - Without
+     - Fault that both versions found
+   * - ``pkt_rollback.prove``
+     - 39
+     - 29
+     - A rollback that leaves the write pointer where it is
+   * - ``lbist_run.prove``
+     - 39
+     - 27
+     - A capture window one cycle longer than C
+   * - ``repair_bus_tree.prove``
+     - 40
+     - 36
+     - A round-robin pointer that stays put after a grant (the engine
+       found the counterexample, and the conversion of its trace then
+       crashed, so the task ended in an error)
+   * - ``repair_bus.prove``
+     - 30
+     - 28
+     - The same
+   * - ``async_fifo.prove``
+     - 18
+     - 14
+     - A write pointer sent across in binary instead of Gray code
+   * - ``lbist_signature.prove``
+     - 16
+     - 12
+     - MISR feedback taken from bit 30 instead of bit 31
+   * - ``repair_word.prove``
+     - 10
+     - 6
+     - LOAD that overwrites a modified word
+   * - ``node_cfg.prove``
+     - 8
+     - 4
+     - An end marker that writes the pending configuration even when no
+       record named the node
+   * - ``axis_master_hold.prove``
+     - 5
+     - 4
+     - An output register that loads while TREADY is low
+   * - ``root_cfg.prove``
+     - 5
+     - 4
+     - The active flag taken from node 0 alone
+   * - ``mutant-M17``
+     - 35
+     - 22
+     - A mutant that drops ``spares_ok`` from ``e2_ok``, which the miter
+       told apart from the RTL
+
+``ground_egress_hold.prove`` shows how far the schedule can move a task: it
+took between 30 and 39 CPU seconds in five runs and 98 in a sixth, on the
+same model. Run at the same time on the same two shared cores, each with
+``make formal JOBS=1``, the tasks of commit ``ba01141`` took 597 CPU
+seconds and those of this tree 504. Without ``ground_egress_hold.prove``,
+the figures are 499 and 469.
+
+On two cores the runner keeps both job slots busy up to the last tasks,
+which take about a second each. In the ``make formal JOBS=2`` run of
+``ba01141`` above, the wall-clock times of the tasks added up to 805 s, for
+a stage of 397 s.
 
 The engines below were tried on single tasks at a load of 20 to 27 from
 other work on the 8 cores, and each job kept its engine where no other was
@@ -735,13 +830,13 @@ one is not run, and the runner says so.
      - Proof
      - Outcome
    * - M17
-     - ``miter_bira_search`` at the module's default sizes, abc pdr,
+     - ``miter_bira_search`` at the module's default sizes, abc pdr -l,
        unbounded, run by ``make formal``
      - Equal to the RTL. The reset value of ``e2_ok`` is read only together
        with ``e2_valid``, which resets to zero, and ``e2_ok`` is reloaded in
        every cycle.
    * - M06
-     - ``miter_scan_net`` on a one-node network, abc pdr, not run by
+     - ``miter_scan_net`` on a one-node network, abc pdr -l, not run by
        ``make formal``
      - Waived by argument, with the reason in ``dv/mutants/mutants.csv``.
        The proof did not finish in 45 minutes at B = 32 nor in 19 minutes at

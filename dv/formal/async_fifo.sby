@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 31, cover 4
+# cost: prove 12, cover 2
 [tasks]
 prove
 cover

@@ -1,5 +1,5 @@
 # limit: 600
-# cost: prove 10, cover 2
+# cost: prove 4, cover 1
 [tasks]
 prove
 cover

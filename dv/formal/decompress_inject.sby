@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 12, cover 57
+# cost: prove 5, cover 36
 # The proof is a k-induction of 6 steps on the lemmas of the harness. ABC's
 # PDR had not closed it after 300 s.
 [tasks]

@@ -1,5 +1,5 @@
 # limit: 1200
-# cost: prove 59, cover 3
+# cost: prove 35, cover 1
 [tasks]
 prove
 cover

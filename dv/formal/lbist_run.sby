@@ -1,5 +1,5 @@
 # limit: 240
-# cost: prove 50, cover 7
+# cost: prove 23, cover 5
 [tasks]
 prove
 cover

@@ -1,5 +1,5 @@
 # limit: 120
-# cost: prove 17, cover 5
+# cost: prove 11, cover 3
 [tasks]
 prove
 cover

@@ -1,5 +1,5 @@
 # limit: 600
-# cost: prove 82, cover 33
+# cost: prove 41, cover 17
 # depth: 37 because the FAIL_LOG of a pattern with both hosts failing and both logs full leaves whole by step 36 at full rate (through the marker delay, the size and emit walkers and the read pipeline), so every word of it is checked; the job logs one pattern, and backpressure is checked only within the bound
 # The cover task looks for its covers from step 26 on, the earliest step
 # at which any of them is reached, to spare the checks of the steps before.

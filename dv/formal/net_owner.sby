@@ -1,5 +1,5 @@
 # limit: 120
-# cost: prove 2, cover 1
+# cost: prove 1, cover 1
 [tasks]
 prove
 cover

@@ -1,5 +1,5 @@
 # limit: 120
-# cost: prove 8, cover 2
+# cost: prove 4, cover 1
 [tasks]
 prove
 cover

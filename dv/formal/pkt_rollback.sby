@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 74, cover 2
+# cost: prove 26, cover 1
 [tasks]
 prove
 cover

@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 38, cover 3
+# cost: prove 21, cover 2
 [tasks]
 prove
 cover

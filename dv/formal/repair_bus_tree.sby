@@ -1,5 +1,5 @@
 # limit: 600
-# cost: prove 52, cover 7
+# cost: prove 36, cover 4
 [tasks]
 prove
 cover

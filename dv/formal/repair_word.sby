@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 16, cover 7
+# cost: prove 5, cover 5
 [tasks]
 prove
 cover

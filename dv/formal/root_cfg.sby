@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 11, cover 4
+# cost: prove 5, cover 2
 [tasks]
 prove
 cover

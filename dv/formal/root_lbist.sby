@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 3, cover 16
+# cost: prove 2, cover 9
 # The proof is a k-induction of 4 steps (2 suffice) on the lemmas of the
 # harness, so its run time follows the CPU time it gets. The cover task fixes
 # the packets and looks for every cover in step 27 and later, the earliest

@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 4, cover 11
+# cost: prove 2, cover 5
 [tasks]
 prove
 cover

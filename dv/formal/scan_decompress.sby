@@ -1,5 +1,5 @@
 # limit: 300
-# cost: bmc 68, cover 38
+# cost: bmc 42, cover 24
 # depth: 38 because at full rate the last shift of the second pattern at P F = 60 bits
 # (eight bus words) is checked in step 36 (cover task), and two more steps check that
 # the register then keeps its value

@@ -1,5 +1,5 @@
 # limit: 300
-# cost: bmc 38, cover 29
+# cost: bmc 27, cover 14
 # depth: 36 because the last shift of the second pattern at F = 12 falls in cycle 30
 # and its capture window opens by cycle 32 (cover task), with margin for packet ends
 # The cover task looks for its covers from step 21 on, the earliest step

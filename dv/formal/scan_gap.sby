@@ -1,5 +1,5 @@
 # limit: 300
-# cost: bmc 26, cover 37
+# cost: bmc 20, cover 22
 # depth: 24 because the first gap ends at both nodes with a data word, a CONFIG record
 # or an abort marker right behind it by cycle 22 (cover task)
 # The cover task looks for its covers from step 17 on, the earliest step
