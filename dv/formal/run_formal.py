@@ -136,8 +136,8 @@ def mutant_tasks(table, out, notes):
             work = os.path.join(out, "mutant")
             log = os.path.join(work, f"{row['id']}.log")
             if not row.get("limit", "").strip():
-                notes.append((name, f"Not run: {name}, listed without a limit, so its waiver in "
-                              "dv/mutants/mutants.csv stands"))
+                notes.append((name, f"Not run: {name}, listed without a limit (the Formal proofs "
+                              "document says why)"))
                 continue
             if not row["limit"].strip().isdigit():
                 tasks.append(Task(name, None, 0, work, log, "limit is not a number"))
