@@ -124,27 +124,45 @@ help:
 $(LOGS):
 	@mkdir -p $@
 
-# Lint every shipped build
-lint: lint-verilator lint-slang
+# Lint every shipped build. Each tool and top is a job of its own, and the jobs
+# run side by side on JOBS cores. A job prints its output when it ends, so the
+# output of two jobs never interleaves.
+build_list_of = $(call build_list,$(filter $(1):%,$(BUILDS)))
+top_jobs = $(foreach build,$(BUILDS),$(1)-$(call build_top,$(build)))
+LINT_JOBS = $(call top_jobs,lint-verilator) $(call top_jobs,lint-slang)
 
-lint-verilator: | $(LOGS)
-	@rm -f $(LOGS)/lint-verilator.log
-	@$(foreach build,$(BUILDS),echo "Lint: Verilator -Wall on $(call build_top,$(build))" && \
-	  verilator --lint-only -Wall --top-module $(call build_top,$(build)) \
-	  -f $(call build_list,$(build)) $(MACRO_SOURCES) 2>&1 | tee -a $(LOGS)/lint-verilator.log &&) true
+# Run make jobs side by side and gather their logs in job order: jobs, log
+define run_jobs
+	@rm -f $(2)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(1); status=$$?; \
+	  cat $(foreach job,$(1),$(LOGS)/$(job).log) > $(2); exit $$status
+endef
 
-lint-slang: | $(LOGS)
-	@rm -f $(LOGS)/lint-slang.log
-	@$(foreach build,$(BUILDS),echo "Lint: slang on $(call build_top,$(build))" && \
-	  slang --top $(call build_top,$(build)) -f $(call build_list,$(build)) $(MACRO_SOURCES) \
-	  2>&1 | tee -a $(LOGS)/lint-slang.log &&) true
+# Run one job's command into its log, then print the log: command, log
+job_log = $(1) > $(2) 2>&1; status=$$?; cat $(2); exit $$status
+
+lint: | $(LOGS)
+	$(call run_jobs,$(LINT_JOBS),$(LOGS)/lint.log)
+
+lint-verilator lint-slang: | $(LOGS)
+	$(call run_jobs,$(call top_jobs,$@),$(LOGS)/$@.log)
+
+lint-verilator-%: | $(LOGS)
+	@echo "Lint: Verilator -Wall on $*"
+	@$(call job_log,verilator --lint-only -Wall --top-module $* -f $(call build_list_of,$*) \
+	  $(MACRO_SOURCES),$(LOGS)/$@.log)
+
+lint-slang-%: | $(LOGS)
+	@echo "Lint: slang on $*"
+	@$(call job_log,slang --top $* -f $(call build_list_of,$*) $(MACRO_SOURCES),$(LOGS)/$@.log)
 
 # Read the whole design the way synthesis does
 elab: | $(LOGS)
-	@rm -f $(LOGS)/elab.log
-	@$(foreach build,$(BUILDS),echo "Elaboration check of $(call build_top,$(build))" && \
-	  $(call elab_check,$(call build_top,$(build)),$(call build_list,$(build)),$(MACRO_SOURCES)) \
-	  2>&1 | tee -a $(LOGS)/elab.log &&) true
+	$(call run_jobs,$(call top_jobs,elab),$(LOGS)/elab.log)
+
+elab-%: | $(LOGS)
+	@echo "Elaboration check of $*"
+	@$(call job_log,$(call elab_check,$*,$(call build_list_of,$*),$(MACRO_SOURCES)),$(LOGS)/$@.log)
 
 # Synthesize each top, then refuse latches and merged voted copies: top,
 # file list, name
