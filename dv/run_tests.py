@@ -2,7 +2,9 @@
 """Test runner
 
 Runs make test targets side by side, reads the PASS and FAIL lines that each
-case prints, and ends with one 'N passed, N failed' line. A target that exits
+case prints, and ends with one 'N passed, N failed' line. It prints when each
+target starts and ends, in seconds from the start of the run, and the CPU time
+of the run over its wall time. A target that exits
 non-zero, runs past its wall-clock limit or reports no case at all counts as
 a failed case of its own. Cases listed in dv/known_failures.txt are reported
 as known failures and do not fail the run; each of them is described in
@@ -147,10 +149,14 @@ class Runner:
         self.cpu = 0.0
         self.used = 0
         self.lent = {}
+        self.start = time.time()
 
     def limit(self, target, build):
         default = self.args.build_timeout if build else self.args.timeout
         return self.limits.get(target, default)
+
+    def clock(self):
+        return time.time() - self.start
 
     def report(self, target, code, log_path, seconds, cpu, build):
         cases = []
@@ -182,8 +188,9 @@ class Runner:
             self.failures.append(f"{target}: ran no case")
         status = "ok" if code == 0 else ("timeout" if code == "timeout" else f"exit {code}")
         kind = "build" if build else f"{len(cases)} cases"
+        end = self.clock()
         print(f"{target}: {kind}, {status}, {seconds:.0f} s of {limit} s, {cpu:.0f} CPU s, "
-              f"log {log_path}", flush=True)
+              f"from {end - seconds:.0f} s to {end:.0f} s, log {log_path}", flush=True)
         self.times.append((seconds, cpu, target))
         self.cpu += cpu
 
@@ -245,6 +252,9 @@ class Runner:
                     self.lock.wait()
                 weight = self.weight(choice)
                 self.used += weight
+                lent = " on a lent slot" if choice in self.lent else ""
+                print(f"{choice}: started at {self.clock():.0f} s, {weight} of {self.args.jobs} "
+                      f"slots{lent}", flush=True)
             build = choice in self.builds
             log_path = os.path.join(self.args.log_dir, choice + ".make.log")
             code, seconds, cpu = run_make(choice, log_path, self.limit(choice, build), jobs,
@@ -264,7 +274,7 @@ class Runner:
         jobs = JobServer(self.args.jobs)
         print(f"Running {len(self.builds)} builds and {len(queue) - len(self.builds)} test "
               f"targets on {self.args.jobs} jobs", flush=True)
-        start = time.time()
+        self.start = time.time()
         threads = [threading.Thread(target=self.worker, args=(queue, jobs))
                    for _ in range(self.args.jobs)]
         for thread in threads:
@@ -273,9 +283,12 @@ class Runner:
             thread.join()
         jobs.close()
 
-        print(f"Longest targets, of {time.time() - start:.0f} s and {self.cpu:.0f} CPU s in all:")
+        wall = self.clock()
+        print(f"Longest targets, of {wall:.0f} s and {self.cpu:.0f} CPU s in all:")
         for seconds, cpu, target in sorted(self.times, reverse=True)[:12]:
             print(f"  {seconds:6.0f} s {cpu:6.0f} CPU s  {target}")
+        print(f"CPU time over wall time: {self.cpu / max(wall, 1e-9):.2f} on {self.args.jobs} jobs "
+              f"({self.cpu:.0f} CPU s in {wall:.0f} s)")
         for line in self.failures:
             print(f"FAILED {line}")
         if self.known_failed:
