@@ -39,7 +39,13 @@ COVERAGE_BUILD_NAMES = $(sort $(foreach run,$(COVERAGE_ALL_RUNS),$(call coverage
 COVERAGE_ELAB_CFGS ?= $(TOP_SIM_CFGS)
 COVERAGE_ELAB_TIMEOUT ?= 900
 COVERAGE_ELAB_SOURCES = $(TOP_RTL_SOURCES) dv/tb/tb_cfg_pkg.sv dv/coverage/tb_coverage_top.sv
-COVERAGE_POINT_FILES = $(foreach n,$(COVERAGE_ELAB_CFGS),$(COVERAGE_POINTS)/cfg$(n).dat)
+COVERAGE_POINT_FILES = $(foreach n,$(foreach first,$(COVERAGE_ELAB_FIRST),$(filter $(first),$(COVERAGE_ELAB_CFGS))) \
+  $(filter-out $(COVERAGE_ELAB_FIRST),$(COVERAGE_ELAB_CFGS)),$(COVERAGE_POINTS)/cfg$(n).dat)
+
+# Configurations converted first, longest first, so that the short ones end the
+# step. Alone on 2 cores the 512-macro configurations took about 48 CPU seconds
+# each, 10 and 3 about 16, and the others 5 to 10.
+COVERAGE_ELAB_FIRST := 6 11 10 3
 
 # Configurations that Verilator cannot build, with the reason the report gives
 COVERAGE_UNBUILT := dv/coverage/unbuilt.txt
