@@ -22,8 +22,8 @@ TEST_NEEDS =
 TEST_WEIGHTS =
 
 # Test targets that start first, longest first, so that short ones end the run. The
-# parts of the 512-macro configurations take several minutes each in the
-# simulator.
+# parts of the 512-macro configurations took 22 to 79 s each alone on 2 cores,
+# where they hold both slots.
 TEST_FIRST := test-scan-net test-loader test-top-cfg11-part1 test-top-cfg11-part2 \
   test-mem-cfg6-part1 test-mem-cfg6-part2 test-pkt test-top-cfg11-part3 test-soft-repair \
   test-synth test-scan-host test-rs

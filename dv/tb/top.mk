@@ -70,10 +70,14 @@ top_parts = $(foreach part,$(wordlist 1,$(words $($(1)$(2))),$(shell seq 1 $(TOP
 top_part_tests = $(foreach index,$(shell seq $(2) $(TOP_PARTS) $(words $(1))),$(word $(index),$(1)))
 top_needs = $(if $(filter $(1),$(TOP_SIM_CFGS)),build-top-harness,build-top-cfg$(1))
 
-# A 512-macro run takes one core for up to about 200 s of the 300 s that one
-# simulation may take, so each part of those configurations holds three job
-# slots and leaves the machine room around it. With one slot and two build
-# threads a run took 300 s on a fully loaded machine, against 110 s alone.
+# A 512-macro run keeps two cores busy, one simulating and one on the
+# simulator's build thread: alone on 2 cores (make JOBS=2 test) its seven tests
+# took 1.94 to 1.99 CPU seconds per second, 21 to 40 s each. In a run of make
+# JOBS=2 test whose 2 cores other work shared, flight_software took 116 s against
+# 38 s alone. So each part of those configurations holds three job slots, both
+# slots of a 2-core machine, and no other target shares its cores. With one slot
+# and two build threads a run took 300 s on a fully loaded machine, the limit of
+# one simulation, against 110 s alone.
 TOP_WIDE_CFGS := 6 11
 TEST_WEIGHTS += $(foreach n,$(TOP_WIDE_CFGS),$(foreach part,$(call top_parts,TOP_TESTS_CFG,$(n),test-top) \
   $(call top_parts,MEM_TESTS_CFG,$(n),test-mem),$(part)=3))
