@@ -100,7 +100,10 @@ make lint elab test coverage formal mutants
 | `make model` | Murphi model of the link protocol (outside CI, needs rumur) |
 
 Every make that a runner starts shares one job server of `JOBS` slots (all
-cores by default), as in `make JOBS=2 test`. You can run one target alone,
+cores by default), as in `make JOBS=2 test`. `make lint`, `make elab` and
+`make coverage` also run their jobs side by side on `JOBS` cores. The test
+runner prints when each target starts and ends, and closes with the CPU time
+of the run over its wall time. You can run one target alone,
 for example `make test-rs`, one mutant with `make mutants MUTANT_ROWS=M18`
 and one proof with `make formal FORMAL_ONLY=async_fifo`. `make synth` and
 `make pnr` need `FLOW_HOME` to name the OpenROAD-flow-scripts folder that
