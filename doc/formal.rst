@@ -627,6 +627,10 @@ which take about a second each. In the ``make formal JOBS=2`` run of
 ``ba01141`` above, the wall-clock times of the tasks added up to 805 s, for
 a stage of 397 s.
 
+In two 8-core CI runs, one after the other on one
+machine, the stage took 66 s and 504 CPU seconds at commit ``ba01141`` and
+64 s and 489 CPU seconds at commit ``6b7c23d`` (``make formal``).
+
 The engines below were tried on single tasks at a load of 20 to 27 from
 other work on the 8 cores, and each job kept its engine where no other was
 cheaper.

@@ -49,21 +49,10 @@ it.
        it would come close to its 300 s limit, and its check
        level changed nothing. The top-level runs of the simulator (about
        2,500 CPU seconds) and of Verilator (about 2,100) remain the largest
-       part of the test stage.
-   * - CI time on 2 cores
-     - The whole ``.ci/run`` must take under 75 minutes on 2 cores. The run
-       of commit ``6e1f595`` alone on the machine with ``taskset -c 0,1``
-       passed every stage in 99.2 minutes and 166.4 CPU minutes: lint 67 s,
-       elab 5 s, test 56.9 minutes, coverage 2.9, formal 6.6 and mutants
-       31.5. The mutant stage used the two cores only about half (2,084 CPU
-       seconds in 1,890 s), and the cause was not traced. Lint took 67 s
-       here against 32 s in the 8-core runs, so the machine was slower at
-       the start of this run than in those. A 2-core CI machine of the slow
-       kind, about twice as slow, would come close to or past the
-       120-minute limit of CI.
-   * - Time of lint, elab and test
-     - The requirements aim at 10 minutes. They took 16.5 minutes on 8
-       cores in the run of commit ``6e1f595``.
+       part of the test stage. On a faster 8-core machine, commit
+       ``6b7c23d`` later took 89.7 CPU minutes against 101.3 for commit
+       ``ba01141``, one run after the other, 11% less. Release 1.2 was not
+       run on that machine, so the target was not checked again there.
 
 Weaknesses
 ----------
@@ -74,6 +63,20 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - CI time on a slow 2-core machine
+     - The whole ``.ci/run`` must take under 75 minutes on 2 cores. The run
+       of commit ``6b7c23d`` alone on 2 cores of an 8-core machine
+       (``taskset -c 0,1``) passed every stage in 40.9 minutes and 80.5 CPU
+       minutes, and its lint, elab and test stages took 8.2 minutes on 8
+       cores, within the 10 minutes that the requirements aim at. Every
+       stage keeps both cores busy, so a machine of half that speed would
+       take about 82 minutes on 2 cores, past 75 and within the 120-minute
+       limit of CI. The run of commit ``6e1f595`` on such a machine took
+       99.2 minutes, with its mutant stage on one core for about half of
+       it. A 2-core mutant run from a cold compiler cache showed the same
+       share and its cause: a mutant row stopped at its first kill kept the
+       job server slots of its makes. The mutant runner now stops a row from
+       its leaf processes up, so that its makes give their slots back.
    * - Behaviour of the RAM macros is assumed
      - The Liberty files of ``fakeregfile_128x64`` and ``fakeram_256x64``
        give pins and timing only. The simulation models in ``dv/macros``
@@ -215,7 +218,11 @@ Weaknesses
        after 280 s. Given one job slot each on a fully loaded 8-core machine, ``flight_software`` took 300.2 s and failed by that
        limit, so each part of those configurations now holds three job
        slots. A machine loaded by other work beside ``make test`` can still
-       slow them past the limit, as seen at a load of 10 to 40.
+       slow them past the limit, as seen at a load of 10 to 40. In a
+       ``make JOBS=2 test`` pinned to 2 cores that other work also used,
+       ``flight_software`` took 116 s and ``repair_ecc_storm_512`` 107 s,
+       against 38 s and 40 s with the 2 cores to themselves, so a machine
+       twice as slow that shares its cores would come to about 230 s.
    * - Long chains of a compressed host
      - P is at most 65,536, so a compressed host gets its whole warm-up
        only with L_k of at most 65,536 - I_k. With a longer chain the

@@ -127,24 +127,26 @@ found with `git log -L` where the text stands more than once.
 
 ### Run time
 
-| Stage | Release 1.2, 8 cores, wall / CPU | This tree, 8 cores, wall / CPU | This tree, 2 cores, wall |
+| Stage | Commit `ba01141`, 8 cores, wall / CPU | This tree, 8 cores, wall / CPU | This tree, 2 cores, wall / CPU |
 |---|---|---|---|
-| `make lint` | 32 s / 32 s | 32 s / 33 s | 67 s |
-| `make elab` | 2 s / 2 s | 3 s / 3 s | 5 s |
-| `make test` | 18.8 / 136.9 min | 15.9 / 115.8 min | 56.9 min |
-| `make coverage` | 2.2 / 6.0 min | 2.4 / 6.4 min | 2.9 min |
-| `make formal` | 2.2 / 14.1 min | 2.4 / 18.3 min | 6.6 min |
-| `make mutants` | 7.4 / 44.6 min | 8.2 / 36.6 min | 31.5 min |
-| whole `.ci/run` | 31.6 / 202.5 min | 29.5 / 177.8 min | 99.2 min |
+| `make lint` | 23 s / 23 s | 15 s / 27 s | 13 s / 24 s |
+| `make elab` | 2 s / 2 s | 2 s / 2 s | 1 s / 2 s |
+| `make test` | 8.9 / 66.8 min | 7.9 / 59.9 min | 28.1 / 55.7 min |
+| `make coverage` | 99 s / 4.6 min | 75 s / 3.8 min | 102 s / 3.1 min |
+| `make formal` | 66 s / 8.4 min | 64 s / 8.2 min | 3.6 / 7.0 min |
+| `make mutants` | 3.7 / 21.1 min | 2.6 / 17.4 min | 7.2 / 14.2 min |
+| whole `.ci/run` | 15.7 / 101.3 min | 13.2 / 89.7 min | 40.9 / 80.5 min |
 
 Each column is one run of `.ci/run` from a clean clone with an empty `HOME`
-and compiler cache (`HOME=$(mktemp -d) CI=true bash -c 'time bash .ci/run'`),
-on one 8-core machine, one run after the other with nothing else running.
-The first is commit `08f18d3` (release 1.2: 1,093 test cases, 43 proof
-tasks, 51 mutant rows), the second commit `6e1f595` (1,093 test cases, 45
-proof tasks, 52 mutant rows), and the third the same commit under
-`taskset -c 0,1`, which took 166.4 CPU minutes. CPU time is user plus system time. The known issues say
-what CI misses.
+and compiler cache (`HOME=$(mktemp -d) CI=true bash .ci/run`), on one 8-core
+machine, one run after the other with nothing else running. The first is
+commit `ba01141` (1,093 test cases, 45 proof tasks, 52 mutant rows), the
+second commit `6b7c23d`, with the same cases, tasks and rows, and the third
+the same commit under `taskset -c 0,1`. CPU time is user plus system time,
+and a whole run includes the package check. On 2 cores the test, formal and
+mutant stages kept both cores busy (1.98, 1.94 and 1.98 CPU seconds per
+second) and coverage 1.84. The 2-core run of commit `6e1f595` on a slower
+machine took 99.2 minutes. The known issues say what CI misses.
 
 ## Measured results
 
@@ -165,10 +167,10 @@ what CI misses.
 | Stream efficiency of a mixed pattern, 63 uncompressed hosts of 500-bit chains and one compressed at d = 1 | none, at most 94.0% by the specification | 93.7% | `make test` (`measure_compress_mixed`, configuration 3) |
 | Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +637.1 ps by the layout estimate and +304.4 ps with ideal clocks, 172,390 cells; flight +637.9 ps and +175.5 ps, 177,364 cells | `make synth` (`test-synth` in `make test`, 8-core CI run of `6e1f595`) |
 | Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +5.7 ps (ground, BC), every routed netlist proved equal to its RTL | `make pnr` (release 1.2 RTL, commit `9b8db32`) |
-| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,398 of 4,403) and 99.0% of branches (2,091 of 2,113) in total by lcov (ground top 97.9% and 95.5%, flight top 98.9% and 97.5% over their own RTL), 82 lines excluded and none of them reached | `make coverage` (8-core CI run of `6e1f595`) |
-| Cover points of the test plan hit | every point | 188 of 188 | `make coverage` (8-core CI run of `6e1f595`) |
-| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 45 tasks pass: 18 unbounded proofs (among them the host's decompressor inputs), 4 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37, decompressor inputs through root and node 38), their covers and the M17 equivalence, in 144 s on 8 cores and 1,101 CPU s | `make formal` (8-core CI run of `6e1f595`) |
-| Mutants killed or waived | 30 or more, at most two waived | 51 of the 52 rows that run killed, among them the test compression rows M49 to M53 (scan host testbench) and M06, whose waiver is no longer needed, and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `6e1f595`) |
+| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,398 of 4,403) and 99.0% of branches (2,091 of 2,113) in total by lcov (ground top 97.9% and 95.5%, flight top 98.9% and 97.5% over their own RTL), 82 lines excluded and none of them reached | `make coverage` (8-core CI run of `6b7c23d`) |
+| Cover points of the test plan hit | every point | 188 of 188 | `make coverage` (8-core CI run of `6b7c23d`) |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 45 tasks pass: 18 unbounded proofs (among them the host's decompressor inputs), 4 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37, decompressor inputs through root and node 38), their covers and the M17 equivalence, in 64 s on 8 cores and 489 CPU s | `make formal` (8-core CI run of `6b7c23d`) |
+| Mutants killed or waived | 30 or more, at most two waived | 51 of the 52 rows that run killed, among them the test compression rows M49 to M53 (scan host testbench) and M06 (one-node scan network, case `lbist`), and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `6b7c23d`) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
 out. By the layout estimate the latest paths run from the egress port's
