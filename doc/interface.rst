@@ -114,6 +114,13 @@ Port                         Dir    Width           Meaning
 ``scan_capture[k]``          out    1               Capture strobe of core k
 ``scan_ce[k]``               out    channels        Per-channel clock enable of core k
 ``scan_out[k]``              in     channels        Scan-out bits of core k
+``wsi[k]``                   out    1               WSP serial data to the wrapper of core k
+``wso[k]``                   in     1               WSP serial data from the wrapper of core k
+``wrstn[k]``                 out    1               WSP reset of the wrapper of core k, active low
+``select_wir[k]``            out    1               WSP WIR select of core k
+``shift_wr[k]``              out    1               WSP shift of core k
+``capture_wr[k]``            out    1               WSP capture of core k
+``update_wr[k]``             out    1               WSP update of core k
 ``func_req[m]``              in     struct          Functional request to macro m (``cpn_mem_req_t``)
 ``func_rdata[m]``            out    144             Functional read data of macro m
 ``bist_active[m]``           out    1               Macro m is under BIST, functional requests ignored
@@ -652,6 +659,7 @@ Word     Bits    Field            Meaning
 3+3j     19:16   capture_minus1   C - 1, capture window in cycles
 3+3j     20      compressed       Slot carries decompressor inputs (Test compression)
 3+3j     22:21   inputs_log2      log2 d, decompressor inputs 1, 2, 4 or 8
+3+3j     27:24   instruction      Wrapper instruction of the node (Core wrappers)
 4+3j     31:0    capture_ce_mask  Channels clocked during capture
 ======== ======= ================ =========================================
 
@@ -850,6 +858,12 @@ MBIST with its engines busy, MBIST or REPAIR       Waits
 during the boot load
 REPAIR entry for a macro that does not exist       Entry skipped, counted in the ACK
 Compressed host with I_k + L_k greater than P       Configuration error, outcome in Test compression
+CONFIG with an unlisted instruction, a test        Refused after the verdict, ERROR REFUSED, no
+instruction with C_k = 1, or a serial instruction  node changes (Core wrappers)
+with w_k other than 1 or compression on
+LBIST naming a host under a serial instruction     Refused after the verdict, ERROR REFUSED
+WIR readback differs from the instruction last     New instruction loaded, host's sticky
+loaded                                             wrapper-error flag set, ``STATUS.WRAPPER_ERROR``
 Failure log full                                   Entries counted, not logged
 ================================================== ==========================================
 
@@ -984,7 +998,8 @@ while payload is available and nothing holds it (see Pattern flow). When a
 word leaves the root in cycle t, node k holds it in cycle t + k + 1. If the
 word completes host k's slot of a frame in the host's shift range, the shift
 cycle of host k is t + k + 3. If the word is the capture marker, host k's
-window covers cycles t + k + 3 to t + k + 2 + C_k.
+window covers cycles t + k + 3 to t + k + 2 + C_k, or the cycles given in
+Core wrappers under a test instruction.
 
 Compare and failure log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1030,7 +1045,7 @@ The following rules also apply:
   two words changes nothing.
 * F below B is taken as B.
 
-After ``rst_n``, every node is inactive, P is 1, F is B, the next pattern
+After ``rst_n``, every node is inactive with instruction WS_BYPASS, P is 1, F is B, the next pattern
 number is 0, and every log and sticky fail is clear.
 
 The following configurations are errors. They cannot corrupt another host or
@@ -1054,7 +1069,9 @@ Pattern flow
 After the last word of a pattern, the root drops the padding, sends the
 capture marker and then sends nothing, configuration records included, for
 G = max C_k + K cycles, where the maximum is over the hosts active under the
-configuration the pattern ran with and K = 4 (``CAPTURE_MARGIN``). The next
+configuration the pattern ran with and K = 4 (``CAPTURE_MARGIN``). A pattern
+that a host runs under a test instruction has N - 1 more cycles of gap (Core
+wrappers). The next
 word leaves the root no earlier than G + 1 cycles after the marker, so every
 capture window has closed before any host sees a word of the next pattern or
 configuration.
@@ -1551,6 +1568,382 @@ start marker, or the abort marker sent in its place, passes the last node
 root). When the egress port is ready and sends no other response, the first
 header word of the LBIST_RESULT is offered on the egress port no later than
 48 cycles after the later of e and f.
+
+Core wrappers
+~~~~~~~~~~~~~
+
+A core can sit inside a core wrapper, ``cpn_wrapper`` (Core wrapper), whose
+wrapper serial port (WSP) the host drives and whose wrapper parallel port
+(WPP) is the host's scan port. Every host has a WSP, in both builds. The
+instruction of a host's wrapper is the ``instruction`` field of its CONFIG
+record (CONFIG under Ingress payloads), part of the voted node
+configuration. A host left at WS_BYPASS (the value after ``rst_n``) never
+drives its WSP, so a host whose core has no wrapper works as before.
+
+The instructions fall into three classes, which set what the host does:
+
+=================== ============================================= =========================================================
+Class               Instructions                                  Host behaviour
+=================== ============================================= =========================================================
+Functional          WS_BYPASS, WS_CLAMP, WS_SAFE                  As an unwrapped host
+Parallel test       WP_EXTEST, WP_INTEST                          Shifts on the WPP; update and capture window
+Serial test         WS_PRELOAD, WS_EXTEST, WS_INTEST              Shifts channel 0 through the WSP; update and capture window
+=================== ============================================= =========================================================
+
+The parallel and serial classes together are the test instructions.
+
+Wrapper serial port
+^^^^^^^^^^^^^^^^^^^
+
+=================== ====== ==========================================================
+Port                Dir    Meaning
+=================== ====== ==========================================================
+``wsi[k]``          out    Serial data to the wrapper
+``wso[k]``          in     Serial data from the wrapper, sampled like ``scan_out``
+``wrstn[k]``        out    Wrapper reset, active low
+``select_wir[k]``   out    Selects the WIR between WSI and WSO
+``shift_wr[k]``     out    Shift the selected register
+``capture_wr[k]``   out    Capture into the selected register
+``update_wr[k]``    out    Update the selected register
+=================== ====== ==========================================================
+
+WRCK is ``clk``. The wrapper acts at the rising edge of ``clk`` that ends a
+cycle in which a control signal is high, for update as for shift and
+capture, so unlike the timing of IEEE 1500 nothing happens on a falling
+edge. Every WSP output except ``wrstn`` is a host register. ``wrstn[k]`` is
+the host's own synchronized reset net, with no flop of its own, so it is low
+exactly while the ``clk`` logic is in reset, and a reset of the fabric returns
+every wrapper to WS_BYPASS. At most one of ``shift_wr``, ``capture_wr`` and
+``update_wr`` is high in a cycle. ``wsi`` holds its value between shifts and
+is zero after reset. A core without a wrapper needs ``wso[k]`` tied low.
+
+WIR load
+^^^^^^^^
+
+When a new configuration takes effect at node k (Configuration) and its
+instruction differs from the one host k loaded last, the host loads the WIR
+in WIR_LOAD_CYCLES = 6 consecutive cycles at its WSP, with ``select_wir``
+high in all six:
+
+===== ======================================================================
+Cycle WSP
+===== ======================================================================
+0     ``capture_wr``: the wrapper copies its instruction into the WIR shift stage
+1-4   ``shift_wr``, ``wsi`` = bit 0, 1, 2, 3 of the new opcode
+5     ``update_wr``: the new opcode takes effect
+===== ======================================================================
+
+The host samples ``wso`` at the edges that end cycles 1 to 4, which gives
+bits 0 to 3 of the opcode the wrapper held, and compares them with the
+opcode it loaded last (WS_BYPASS after ``rst_n``). A mismatch sets the host's
+sticky wrapper-error flag. The flag stays set until a sticky-fail clear
+(CONTROL bit 1), and a mismatch found in the cycle the clear reaches the host
+keeps it set. ``STATUS.WRAPPER_ERROR`` is the OR of every host's flag, and
+``WRAP_ERR_LO`` and ``WRAP_ERR_HI`` give the flag of each host. The new
+opcode counts as loaded whatever the readback gave.
+
+When the end-of-configuration marker leaves the root in cycle t, host k's
+load occupies cycles t + k + 3 to t + k + 8. After the end marker of a
+CONFIG that changes the instruction of any node, the root sends nothing
+(data, records, end markers, capture, abort or logic BIST markers) for
+WIR_GAP = 8 cycles, so the next word leaves no earlier than cycle t + 9 and
+reaches host k after its load has ended. A CONFIG that changes no
+instruction adds no gap. An instruction changes at a node whether or not
+the node is active, so a core can be put into WS_SAFE while its host takes no
+part in patterns.
+
+Serial instructions
+^^^^^^^^^^^^^^^^^^^
+
+Under a serial instruction the host carries its channel 0 through the WSP.
+The rules of Frames and slots, Patterns and Compare and failure log hold with
+w_k = 1, and L_k is the length of the wrapper's WBR. In every shift cycle the
+host drives ``shift_wr`` high and ``wsi`` with the scan-in bit, in place of
+``scan_shift`` and ``scan_in[k][0]``, and it samples ``wso`` at the edge that
+ends the cycle as the scan-out of channel 0. The compare, the failure log and
+the sticky fail are as for a parallel host. ``scan_shift[k]`` and
+``scan_in[k]`` stay low in the shift cycles, and ``scan_ce[k]`` is zero there.
+
+Capture window under a test instruction
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Under a test instruction the capture window of host k is delayed by
+N - 1 - k cycles, where N is ``num_nodes``, so that every host under a test
+instruction updates and captures in the same cycles. When the capture marker
+leaves the root in cycle t, the window covers cycles t + N + 2 to
+t + N + 1 + C_k at every such host:
+
+===================== ===========================================================
+Cycle                 Host k's ports
+===================== ===========================================================
+t + N + 2             ``update_wr`` high alone; ``scan_capture`` low, ``scan_ce`` zero
+t + N + 3             ``capture_wr`` high, ``scan_capture`` high, ``scan_ce`` equal to
+                      ``capture_ce_mask``
+t + N + 4 to          ``scan_capture`` high, ``scan_ce`` equal to ``capture_ce_mask``
+t + N + 1 + C_k
+===================== ===========================================================
+
+A pattern shifts in its stimulus, applies it at the update, and captures
+the boundary's and the core's response to it at one edge, so the core sees
+C_k - 1 capture cycles and C_k must be at least 2. ``select_wir`` is low in
+the window. A host under a functional instruction keeps the window of
+Patterns (cycles t + k + 3 to t + k + 2 + C_k) and never pulses ``update_wr``
+or ``capture_wr`` in it.
+
+The capture gap of a pattern that some host active under a test
+instruction runs is G = max C_k + K + N - 1, with the maximum over the
+hosts active under the configuration the pattern ran with, so every window
+has closed before any host sees the next word. Other patterns keep
+G = max C_k + K.
+
+Logic BIST under a wrapper
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A run (Logic BIST) uses the WPP only, and the host pulses no WSP signal
+during a run. Under WS_CLAMP the core's inputs hold the values of the WBR
+update stage and under WS_SAFE the safe values, and its outputs are held
+likewise, so the run neither disturbs the neighbours nor sees their traffic.
+The model predicts the signature from the core model with those input values.
+Under WP_INTEST the WBR chains are shifted on their channels like internal
+chains, but no update or capture reaches them, so each WBR chain acts as a
+shift register of its length between the PRPG and the MISR, and the core's
+inputs hold the update stage. Under WP_EXTEST the core sees no shift,
+capture or clock enable, so the internal chains hold. An LBIST that names a
+host under a serial instruction is refused.
+
+Refusals and resets
+^^^^^^^^^^^^^^^^^^^
+
+The root checks every record of a CONFIG, including one whose node is at or
+above ``num_nodes``. The CONFIG is refused (ERROR REFUSED) and changes no
+node's configuration when any record has:
+
+* an ``instruction`` that is not listed (opcodes 8 to 15),
+* a test instruction with ``capture_minus1`` of 0 (C_k = 1),
+* a serial instruction with ``channels_minus1`` other than 0 or with
+  ``compressed`` set.
+
+The records of a refused CONFIG have already gone down the chain, so the
+root ends it with an end marker that has its cancel flag set, and every node
+drops the records it holds and keeps its configuration. A refused CONFIG
+sends no WIR load and adds no gap.
+
+A reset of ``clk`` in the middle of a pattern ends it with the rest of the
+``clk`` logic (Logic BIST, End of a run and kept result, for runs). Every node
+becomes inactive with instruction WS_BYPASS, ``wrstn`` returns every wrapper
+to WS_BYPASS, so every core is back on its functional connections, and the
+network takes a CONFIG and a pattern as soon as ``rst_n`` has risen. A core
+left holding test data must be reset by the system before functional use
+(Core wrapper, Integration).
+
+Core wrapper
+------------
+
+``cpn_wrapper`` is an IEEE 1500 wrapper that you place around a core that
+needs one. It is a separate module of the IP in ``rtl/wrapper/`` with its own
+file list, ``rtl/wrapper.f``, and the tops do not contain it. It holds a
+wrapper instruction register (WIR), a one-bit bypass register (WBY), a
+wrapper boundary register (WBR) with one cell on every functional input and
+output of the core, the wrapper serial port (WSP) from the host, and the
+wrapper parallel port (WPP), which is the host's scan port. Everything runs
+on ``clk``.
+
+Parameters
+~~~~~~~~~~
+
+======================= ================================ =============================================
+Parameter               Type                             Meaning
+======================= ================================ =============================================
+``CFG.inputs``          ``cpn_wrapper_cfg_t``            I, functional inputs of the core, 1 or more
+``CFG.outputs``                                          O, functional outputs of the core, 0 or more
+``CFG.chains``                                           Internal scan chains of the core, 0 to 31
+``CFG.wbr_chains``                                       M, WBR chains on the WPP, 1 to I + O, and
+                                                         ``chains`` + M at most 32
+``SAFE_INPUTS``         ``logic [I-1:0]``                Value held on the core's inputs under WS_SAFE
+                                                         and the EXTEST instructions
+``SAFE_OUTPUTS``        ``logic [max(O, 1)-1:0]``        Value held on the functional outputs under
+                                                         WS_SAFE and the INTEST instructions
+======================= ================================ =============================================
+
+The WPP has W = ``chains`` + M channels. Channels 0 to ``chains`` - 1 carry
+the internal chains and channels ``chains`` to W - 1 the WBR chains, so the
+host's w_k counts both.
+
+Ports
+~~~~~
+
+With I, O and W as above, Oc = max(O, 1) and Cc = max(``chains``, 1):
+
+======================= ====== ========= ==================================================
+Port                    Dir    Width     Meaning
+======================= ====== ========= ==================================================
+``clk``                 in     1         WRCK, the fabric clock
+``wrstn``               in     1         WSP reset, active low, asynchronous
+``wsi``                 in     1         WSP serial in
+``wso``                 out    1         WSP serial out
+``select_wir``          in     1         WSP, selects the WIR
+``shift_wr``            in     1         WSP shift
+``capture_wr``          in     1         WSP capture
+``update_wr``           in     1         WSP update
+``wp_si``               in     W         WPP scan-in, from the host's ``scan_in``
+``wp_so``               out    W         WPP scan-out, to the host's ``scan_out``
+``wp_shift``            in     1         WPP shift, from ``scan_shift``
+``wp_capture``          in     1         WPP capture, from ``scan_capture``
+``wp_ce``               in     W         WPP clock enables, from ``scan_ce``
+``core_si``             out    Cc        Scan-in of the internal chains
+``core_so``             in     Cc        Scan-out of the internal chains
+``core_shift``          out    1         Shift strobe of the core
+``core_capture``        out    1         Capture strobe of the core
+``core_ce``             out    Cc        Clock enables of the internal chains
+``func_in``             in     I         Functional inputs from the interconnect
+``core_in``             out    I         Functional inputs of the core
+``core_out``            in     Oc        Functional outputs of the core
+``func_out``            out    Oc        Functional outputs to the interconnect
+======================= ====== ========= ==================================================
+
+With no output (O = 0), ``func_out`` is one bit driven low and ``core_out``
+is ignored. With no internal chain, ``core_si``, ``core_shift``,
+``core_capture`` and ``core_ce`` are driven low and ``core_so`` is ignored.
+
+Instructions
+~~~~~~~~~~~~
+
+The WIR is WIR_W = 4 bits long. An opcode that is not listed decodes as
+WS_BYPASS, although the WIR keeps and shifts out the opcode it was given.
+
+======== ============== ==========================================================
+Opcode   Instruction    Purpose
+======== ============== ==========================================================
+0x0      WS_BYPASS      Functional mode, WBY between WSI and WSO
+0x1      WS_PRELOAD     Load the WBR serially while the core runs functionally
+0x2      WS_EXTEST      Test the interconnect, WBR serial
+0x3      WS_INTEST      Test the core through its boundary, WBR serial
+0x4      WS_CLAMP       Hold inputs and outputs from the WBR update stage
+0x5      WS_SAFE        Hold inputs and outputs at the safe values
+0x6      WP_EXTEST      Test the interconnect, WBR chains on the WPP
+0x7      WP_INTEST      Test the core through its boundary, WBR chains on the WPP
+======== ============== ==========================================================
+
+WIR, WBY and WSO
+~~~~~~~~~~~~~~~~
+
+The WIR has a shift stage and an update stage. The update stage is a voted
+register of three copies that corrects an upset in one copy at the next
+edge, so a single upset never changes the instruction. ``wrstn`` low sets
+the update stage to WS_BYPASS and the shift stage to zero. With
+``select_wir`` high, at the end of a cycle:
+
+* ``capture_wr`` copies the update stage into the shift stage,
+* ``shift_wr`` shifts the shift stage one place towards bit 0 and enters
+  ``wsi`` at bit 3,
+* ``update_wr`` copies the shift stage into the update stage.
+
+With ``select_wir`` low, the same three signals act on the register that the
+instruction places between WSI and WSO: the WBR under a serial instruction,
+WBY otherwise. WBY takes ``wsi`` on ``shift_wr`` and zero on ``capture_wr``.
+``wso`` shows, combinationally from flops, bit 0 of the WIR shift stage when
+``select_wir`` is high, otherwise cell 0 of the WBR under a serial
+instruction and WBY under the others.
+
+WBR
+~~~
+
+The WBR has L = I + O cells. Cell i, for i below I, sits on functional input
+i, and cell I + o on functional output o. Each cell has a shift stage S and an
+update stage U. ``wrstn`` low loads every U with its safe value. S is not
+reset.
+
+As one serial register (serial instructions), ``wsi`` enters cell L - 1, each
+shift moves cell i + 1 into cell i, and cell 0 drives ``wso``. After L shifts,
+the bit of shift j is in cell j, and shift j takes out the bit that cell j
+held before the shifts.
+
+On the WPP (parallel instructions) the cells are split into M chains of
+consecutive cells. With q = L div M and r = L mod M, chain c has q + 1 cells
+for c below r and q cells otherwise, and chain 0 starts at cell 0. Chain c
+shifts in a cycle with ``wp_shift`` and ``wp_ce[chains + c]`` high: its
+highest cell takes ``wp_si[chains + c]``, each cell moves towards the lowest,
+and its lowest cell drives ``wp_so[chains + c]``. A host under a parallel
+instruction therefore needs L_k at least q + 1 (or q when r is 0) as well as
+the longest internal chain.
+
+Each cell acts at the end of a cycle:
+
+=============== ===================================== ========================================
+Event           Instructions                          Effect
+=============== ===================================== ========================================
+Shift           Serial: ``shift_wr`` and not          S takes the next cell's S, or the
+                ``select_wir``. Parallel: as above    chain's scan-in
+Capture         Test instructions, ``capture_wr``     S takes the capture source below
+                and not ``select_wir``
+Update          Test instructions, ``update_wr``      U takes S
+                and not ``select_wir``
+=============== ===================================== ========================================
+
+Under WS_BYPASS, WS_CLAMP and WS_SAFE the WBR neither shifts, captures nor
+updates.
+
+Paths
+~~~~~
+
+The paths of every cell and of the core's scan strobes under every
+instruction:
+
+============ ============== =============== ================= ================= ======================== ========================
+Instruction  Input cell i:  ``core_in[i]``  Output cell o:    ``func_out[o]``   ``core_shift``           ``core_capture``,
+             captures                       captures                                                     ``core_ce``
+============ ============== =============== ================= ================= ======================== ========================
+WS_BYPASS    nothing        ``func_in[i]``  nothing           ``core_out[o]``   ``wp_shift``             ``wp_capture``, ``wp_ce``
+WS_PRELOAD   ``func_in[i]`` ``func_in[i]``  ``core_out[o]``   ``core_out[o]``   low                      low
+WS_EXTEST    ``func_in[i]`` safe value      ``core_out[o]``   U                 low                      low
+WS_INTEST    U              U               ``core_out[o]``   safe value        low                      ``wp_capture``, ``wp_ce``
+WS_CLAMP     nothing        U               nothing           U                 ``wp_shift``             ``wp_capture``, ``wp_ce``
+WS_SAFE      nothing        safe value      nothing           safe value        ``wp_shift``             ``wp_capture``, ``wp_ce``
+WP_EXTEST    ``func_in[i]`` safe value      ``core_out[o]``   U                 low                      low
+WP_INTEST    U              U               ``core_out[o]``   safe value        ``wp_shift``             ``wp_capture``, ``wp_ce``
+============ ============== =============== ================= ================= ======================== ========================
+
+Here U is the cell's update stage and the safe value is bit i of
+``SAFE_INPUTS`` or bit o of ``SAFE_OUTPUTS``. ``core_ce`` is ``wp_ce``
+bits 0 to ``chains`` - 1 where the table gives ``wp_ce``. ``core_si``
+always equals ``wp_si`` bits 0 to ``chains`` - 1, and ``wp_so`` bits 0 to
+``chains`` - 1 always equal ``core_so``. ``wp_so`` bits ``chains`` to
+W - 1 are the WBR chains' outputs under WP_EXTEST and WP_INTEST and zero
+otherwise. The functional paths are combinational, and the value on
+``func_out`` and ``core_in`` under a held instruction changes only at an
+update.
+
+Integration
+~~~~~~~~~~~
+
+Connect the wrapper of core k to host k's ports: the WSP to ``wsi[k]``,
+``wso[k]``, ``wrstn[k]``, ``select_wir[k]``, ``shift_wr[k]``,
+``capture_wr[k]`` and ``update_wr[k]``, ``wp_si`` to ``scan_in[k]``,
+``wp_shift`` to ``scan_shift[k]``, ``wp_capture`` to ``scan_capture[k]``,
+``wp_ce`` to ``scan_ce[k]`` and ``wp_so`` to ``scan_out[k]``, each on
+channels 0 to W - 1, with the remaining ``scan_out[k]`` bits tied low. The
+wrapper's ``clk`` is the fabric clock.
+
+Configure a wrapped host as follows:
+
+============ ======================================================================
+Instruction  CONFIG record of host k
+============ ======================================================================
+Functional   w_k and L_k of the internal chains, as for a bare core
+Parallel     w_k = W, L_k the longest of the internal chains and the WBR chains
+Serial       w_k = 1, L_k = L, ``compressed`` clear
+============ ======================================================================
+
+Every test instruction needs C_k of at least 2. A core under WS_INTEST
+steps C_k - 1 times per pattern. Compression works under the functional and
+parallel instructions, with the WBR chains among the compressed channels.
+
+A reset of the fabric resets every wrapper through ``wrstn``, which puts
+every core back on its functional connections with whatever its flops held.
+A core that was under a test instruction may then hold test data, so the
+system must reset it before it is used. The WIR readback of the next load
+reports a wrapper left in another instruction, for example after an upset
+of ``wrstn`` outside the block.
 
 Memory wrapper and repair
 -------------------------
@@ -2509,6 +2902,8 @@ Offset Register           Access Contents
 0x07   ``STICKY_HI``      RO     Sticky fail of hosts 63 to 32
 0x08   ``SEQ``            RO     Expected sequence number of the port (15:0) and the mailbox (31:16)
 0x09   ``MBIST_BUSY``     RO     Bit e set while MBIST engine e runs, bits 15:0
+0x0A   ``WRAP_ERR_LO``    RO     Sticky wrapper-error flag of hosts 31 to 0
+0x0B   ``WRAP_ERR_HI``    RO     Sticky wrapper-error flag of hosts 63 to 32
 0x0C   ``IRQ_STATUS``     RW1C   Interrupt status
 0x0D   ``IRQ_ENABLE``     RW     Interrupt enables, same bit positions
 0x11   ``ERR_HEADER``     RC     Error counter of cause HEADER
@@ -2547,6 +2942,7 @@ Field                        Bits   Reset        Meaning
 ``STATUS.MBIST_BUSY``        4      0            Some MBIST engine runs
 ``STATUS.MBX_OVERFLOW``      5      0            Same as ``MBX_OUT_STATUS.OVERFLOW``
 ``STATUS.LBIST_RUN``         6      0            A logic BIST run is in progress
+``STATUS.WRAPPER_ERROR``     7      0            Some host's sticky wrapper-error flag is set (Core wrappers)
 ``IRQ_*.UNREPAIRABLE``       0      0            Unrepairable memory (BIRA result or soft repair with no spare)
 ``IRQ_*.UNCORRECTABLE``      1      0            Uncorrectable packet or OTP image (RS or CRC failure)
 ``IRQ_*.SCRUB_MISMATCH``     2      0            The repair scrub restored a register

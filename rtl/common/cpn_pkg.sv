@@ -555,8 +555,65 @@ package cpn_pkg;
     NET_LBIST  = 3'd4
   } cpn_net_kind_e;
 
+  // ---------------------------------------------------------------------------
+  // Core wrapper
+  // ---------------------------------------------------------------------------
+
+  localparam int WIR_W = 4;
+
+  // WIR opcodes; every other opcode decodes as WS_BYPASS
+  typedef enum logic [WIR_W-1:0] {
+    WS_BYPASS  = 4'h0,
+    WS_PRELOAD = 4'h1,
+    WS_EXTEST  = 4'h2,
+    WS_INTEST  = 4'h3,
+    WS_CLAMP   = 4'h4,
+    WS_SAFE    = 4'h5,
+    WP_EXTEST  = 4'h6,
+    WP_INTEST  = 4'h7
+  } cpn_wir_e;
+
+  // Cycles of a WIR load at the wrapper serial port: capture, WIR_W shifts, update
+  localparam int WIR_LOAD_CYCLES = WIR_W + 2;
+  // Idle cycles the root keeps after the end marker of an instruction change
+  localparam int WIR_GAP = 8;
+
+  // Sizes of one core wrapper
+  typedef struct packed {
+    int unsigned inputs;
+    int unsigned outputs;
+    int unsigned chains;
+    int unsigned wbr_chains;
+  } cpn_wrapper_cfg_t;
+
+  localparam cpn_wrapper_cfg_t CPN_WRAPPER_CFG_DEFAULT = '{
+    inputs: 8,
+    outputs: 8,
+    chains: 2,
+    wbr_chains: 2
+  };
+
+  function automatic logic cpn_wir_listed(input logic [WIR_W-1:0] opcode);
+    return opcode <= WP_INTEST;
+  endfunction
+
+  // Instructions that open an update and capture window
+  function automatic logic cpn_wir_test(input logic [WIR_W-1:0] opcode);
+    return opcode inside {WS_PRELOAD, WS_EXTEST, WS_INTEST, WP_EXTEST, WP_INTEST};
+  endfunction
+
+  // Instructions that carry the WBR between WSI and WSO
+  function automatic logic cpn_wir_serial(input logic [WIR_W-1:0] opcode);
+    return opcode inside {WS_PRELOAD, WS_EXTEST, WS_INTEST};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scan network configuration
+  // ---------------------------------------------------------------------------
+
   // Voted configuration of one node
   typedef struct packed {
+    logic [WIR_W-1:0]        instruction;
     logic                    active;
     logic                    compare;
     logic                    compressed;
@@ -580,8 +637,10 @@ package cpn_pkg;
     logic [WORD_W-1:0]  data;
   } cpn_net_data_t;
 
-  // Configuration record, or the end-of-configuration marker when last is set
+  // Configuration record, or the end-of-configuration marker when last is set.
+  // An end marker with cancel set drops the records of a refused CONFIG.
   typedef struct packed {
+    logic              cancel;
     logic              last;
     logic              clear_others;
     logic [NODE_W-1:0] node;
