@@ -25,6 +25,7 @@ rtl/net/cpn_node.sv
 rtl/net/cpn_host_log.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
+rtl/net/cpn_host_wsp.sv
 rtl/net/cpn_scan_host.sv
 rtl/net/cpn_busy_tree.sv
 rtl/net/cpn_lbist_root.sv

@@ -17,8 +17,8 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-exec -expect-return 0 -- python3 strip_concurrent.py cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv
-read_slang --top decompress_inject cpn_pkg.sv tb_prpg_pkg.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv decompress_inject.sv
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv
+read_slang --top decompress_inject cpn_pkg.sv tb_prpg_pkg.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv decompress_inject.sv
 prep -top decompress_inject
 
 [files]
@@ -28,6 +28,7 @@ dv/tb/tb_prpg_pkg.sv
 rtl/net/cpn_host_log.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
+rtl/net/cpn_host_wsp.sv
 rtl/net/cpn_scan_host.sv
 dv/formal/scan_bus_stimulus.svh
 dv/formal/decompress_inject.sv

@@ -17,8 +17,8 @@ prove: abc pdr -l
 cover: smtbmc yices
 
 [script]
-exec -expect-return 0 -- python3 strip_concurrent.py cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv
-read_slang --top lbist_run cpn_pkg.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv lbist_run.sv
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv
+read_slang --top lbist_run cpn_pkg.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv lbist_run.sv
 prep -top lbist_run
 
 [files]
@@ -27,5 +27,6 @@ rtl/common/cpn_pkg.sv
 rtl/net/cpn_host_log.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
+rtl/net/cpn_host_wsp.sv
 rtl/net/cpn_scan_host.sv
 dv/formal/lbist_run.sv

@@ -108,7 +108,14 @@ module lbist_run
       .scan_shift  (scan_shift),
       .scan_capture(scan_capture),
       .scan_ce     (scan_ce),
-      .scan_out    (scan_out),
+      .scan_out     (scan_out),
+      .wsi          (),
+      .wso          (1'b0),
+      .select_wir   (),
+      .shift_wr     (),
+      .capture_wr   (),
+      .update_wr    (),
+      .wrapper_error(),
       .log_req     (log_req),
       .log_word    (log_word),
       .log_count   (log_count),
@@ -158,6 +165,8 @@ module lbist_run
       if (live) assume (cfg == cfg_q || bus_q.kind == NET_CONFIG);
       assume (cfg.length_minus1 < SHIFT_W'(MAX_LENGTH));
       assume (cfg.capture_minus1 < 4'(MAX_WINDOW));
+      // Functional instructions only: a test instruction moves the window
+      assume (!cpn_wir_test(cfg.instruction));
       if (bus_in.kind == NET_LBIST && lbist_in.op == LBIST_START) begin
         assume (lbist_in.word_lo[LBIST_PATTERNS_W-1:0] != '0);
         assume (lbist_in.word_lo[LBIST_PATTERNS_W-1:0] <= LBIST_PATTERNS_W'(MAX_PATTERNS));

@@ -14,8 +14,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-exec -expect-return 0 -- python3 strip_concurrent.py cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv
-read_slang --top scan_capture_host cpn_pkg.sv cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv scan_capture_host.sv
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv
+read_slang --top scan_capture_host cpn_pkg.sv cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv scan_capture_host.sv
 prep -top scan_capture_host
 
 [files]
@@ -26,6 +26,7 @@ rtl/net/cpn_node.sv
 rtl/net/cpn_host_log.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
+rtl/net/cpn_host_wsp.sv
 rtl/net/cpn_scan_host.sv
 dv/formal/scan_bus_stimulus.svh
 dv/formal/scan_capture_host.sv

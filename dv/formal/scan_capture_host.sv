@@ -66,21 +66,28 @@ module scan_capture_host
       .CFG  (CFG),
       .INDEX(INDEX)
   ) u_host (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bus         (bus_out),
-      .cfg         (cfg),
-      .sticky_clear(sticky_clear),
-      .sticky_fail (sticky_fail),
-      .scan_in     (scan_in),
-      .scan_shift  (scan_shift),
-      .scan_capture(scan_capture),
-      .scan_ce     (scan_ce),
-      .scan_out    (scan_out),
-      .log_req     (log_req),
-      .log_word    (log_word),
-      .log_count   (log_count),
-      .lbist_busy  (lbist_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bus          (bus_out),
+      .cfg          (cfg),
+      .sticky_clear (sticky_clear),
+      .sticky_fail  (sticky_fail),
+      .scan_in      (scan_in),
+      .scan_shift   (scan_shift),
+      .scan_capture (scan_capture),
+      .scan_ce      (scan_ce),
+      .scan_out     (scan_out),
+      .wsi          (),
+      .wso          (1'b0),
+      .select_wir   (),
+      .shift_wr     (),
+      .capture_wr   (),
+      .update_wr    (),
+      .wrapper_error(),
+      .log_req      (log_req),
+      .log_word     (log_word),
+      .log_count    (log_count),
+      .lbist_busy   (lbist_busy)
   );
 
   // Start in reset; rst_n may fall again at any cycle

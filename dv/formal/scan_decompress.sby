@@ -23,8 +23,8 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-exec -expect-return 0 -- python3 strip_concurrent.py cpn_fifo.sv cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv cpn_lbist_root.sv cpn_net_root.sv
-read_slang --top scan_decompress cpn_pkg.sv tb_prpg_pkg.sv cpn_fifo.sv cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_scan_host.sv cpn_lbist_root.sv cpn_net_root.sv scan_decompress.sv
+exec -expect-return 0 -- python3 strip_concurrent.py cpn_fifo.sv cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv cpn_lbist_root.sv cpn_net_root.sv
+read_slang --top scan_decompress cpn_pkg.sv tb_prpg_pkg.sv cpn_fifo.sv cpn_tmr_reg.sv cpn_node.sv cpn_host_log.sv cpn_prpg.sv cpn_lbist.sv cpn_host_wsp.sv cpn_scan_host.sv cpn_lbist_root.sv cpn_net_root.sv scan_decompress.sv
 prep -top scan_decompress
 memory_map
 
@@ -38,6 +38,7 @@ rtl/net/cpn_node.sv
 rtl/net/cpn_host_log.sv
 rtl/net/cpn_prpg.sv
 rtl/net/cpn_lbist.sv
+rtl/net/cpn_host_wsp.sv
 rtl/net/cpn_scan_host.sv
 rtl/net/cpn_lbist_root.sv
 rtl/net/cpn_net_root.sv

@@ -134,21 +134,28 @@ module scan_decompress
       .CFG  (CFG),
       .INDEX(0)
   ) u_host (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bus         (host_bus),
-      .cfg         (cfg),
-      .sticky_clear(1'b0),
-      .sticky_fail (sticky_fail),
-      .scan_in     (scan_in),
-      .scan_shift  (scan_shift),
-      .scan_capture(scan_capture),
-      .scan_ce     (scan_ce),
-      .scan_out    (scan_out),
-      .log_req     ('0),
-      .log_word    (log_word),
-      .log_count   (log_count),
-      .lbist_busy  (lbist_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bus          (host_bus),
+      .cfg          (cfg),
+      .sticky_clear (1'b0),
+      .sticky_fail  (sticky_fail),
+      .scan_in      (scan_in),
+      .scan_shift   (scan_shift),
+      .scan_capture (scan_capture),
+      .scan_ce      (scan_ce),
+      .scan_out     (scan_out),
+      .wsi          (),
+      .wso          (1'b0),
+      .select_wir   (),
+      .shift_wr     (),
+      .capture_wr   (),
+      .update_wr    (),
+      .wrapper_error(),
+      .log_req      ('0),
+      .log_word     (log_word),
+      .log_count    (log_count),
+      .lbist_busy   (lbist_busy)
   );
 
   // Reset once, at the start

@@ -56,9 +56,9 @@ module cpn_node
     else if (is_mine) pending <= record.cfg;
   end
 
-  // Switch at the end-of-configuration marker
+  // Switch at the end-of-configuration marker, unless it cancels the records
   always_comb begin
-    cfg_write = is_end && (pending_valid || record.clear_others);
+    cfg_write = is_end && !record.cancel && (pending_valid || record.clear_others);
     cfg_next  = cfg;
     if (pending_valid) cfg_next = pending;
     else cfg_next.active = 1'b0;
@@ -80,6 +80,10 @@ module cpn_node
   else $error("cpn_node %0d: configuration copies still disagree", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_write |=> cfg == $past(cfg))
   else $error("cpn_node %0d: configuration changed outside the end marker", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) is_end && record.cancel |=> cfg == $past(
+      cfg
+  ) && !pending_valid)
+  else $error("cpn_node %0d: cancelled configuration written", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(bus_in.kind))
   else $error("cpn_node %0d: unknown bus kind", INDEX);
 

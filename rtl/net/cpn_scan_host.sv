@@ -17,6 +17,13 @@ module cpn_scan_host
     output logic                                  scan_capture,
     output logic          [MAX_CHANNELS-1:0]      scan_ce,
     input  logic          [MAX_CHANNELS-1:0]      scan_out,
+    output logic                                  wsi,
+    input  logic                                  wso,
+    output logic                                  select_wir,
+    output logic                                  shift_wr,
+    output logic                                  capture_wr,
+    output logic                                  update_wr,
+    output logic                                  wrapper_error,
     input  cpn_log_req_t                          log_req,
     output logic          [      WORD_W-1:0]      log_word,
     output logic          [             1:0][4:0] log_count,
@@ -34,6 +41,9 @@ module cpn_scan_host
   localparam logic [MAX_CHANNELS-1:0] CHANNEL_MASK = MAX_CHANNELS'((64'd1 << CFG.channels) - 1);
   // Log writes end 3 cycles after a marker, and the merger counts them up to NET_LOG_LATENCY + 1
   localparam int unsigned WRITE_BOUND = 3;
+  // A test instruction delays the window so that every host updates in the same cycle
+  localparam int unsigned DELAY = CFG.num_nodes - 1 - INDEX;
+  localparam int unsigned DELAY_W = NODE_W;
 
   // Thermometer code, bits below n set
   function automatic logic [SLOT_W-1:0] below(input logic [SLOT_IDX_W-1:0] n);
@@ -116,6 +126,8 @@ module cpn_scan_host
   logic              [             5:0] a_width;
   logic                                 a_marker;
   logic              [             4:0] a_capture;
+  logic                                 a_test;
+  logic                                 a_serial;
 
   // Stage B
   // verilator lint_off UNUSEDSIGNAL
@@ -135,6 +147,18 @@ module cpn_scan_host
   logic              [MAX_CHANNELS-1:0] shift_bits;
   logic              [             4:0] capture_left;
   logic              [             4:0] capture_next;
+
+  // Capture window under a test instruction
+  logic              [     DELAY_W-1:0] window_wait;
+  logic                                 window_test;
+  logic                                 window_start;
+  logic                                 window_first;
+  logic                                 test_start;
+  logic                                 update_next;
+  logic                                 capture_wr_next;
+  logic                                 serial_shift;
+  logic                                 serial_sample;
+  logic                                 wir_loading;
 
   // Compare pipeline
   logic              [      SLOT_W-1:0] frame_q;
@@ -289,6 +313,8 @@ module cpn_scan_host
     a_inputs_log2 <= cfg.inputs_log2;
     a_width <= width;
     a_capture <= {1'b0, cfg.capture_minus1} + 5'd1;
+    a_test <= cpn_wir_test(cfg.instruction);
+    a_serial <= cpn_wir_serial(cfg.instruction);
   end
 
   // Merge the word into the slot
@@ -351,10 +377,42 @@ module cpn_scan_host
   // Take a compressed shift from the decompressor
   assign shift_bits = a_compressed ? stream_bits : frame[MAX_CHANNELS-1:0];
 
-  // Drive shift, capture and clock enable from the stream or the run
-  assign capture_next = a_marker ? a_capture : (capture_left != '0) ? capture_left - 5'd1 : '0;
-  assign stream_capture = (capture_next != '0);
+  // Delay the window of a test instruction by N - 1 - k cycles
+  if (DELAY == 0) begin : g_no_delay
+    assign window_start = a_marker;
+    assign test_start   = a_marker && a_test;
+    assign window_wait  = '0;
+  end else begin : g_delay
+    assign window_start = (a_marker && !a_test) || (window_wait == DELAY_W'(1));
+    assign test_start   = (window_wait == DELAY_W'(1));
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) window_wait <= '0;
+      else if (a_marker && a_test) window_wait <= DELAY_W'(DELAY);
+      else if (window_wait != '0) window_wait <= window_wait - DELAY_W'(1);
+    end
+  end
+
+  // Shape the window: update alone, then capture with the core's first capture
+  assign capture_next = window_start ? a_capture : (capture_left != '0) ? capture_left - 5'd1 : '0;
+  assign update_next = test_start;
+  assign capture_wr_next = window_first && window_test && (capture_next != '0);
+  assign stream_capture = (capture_next != '0) && !update_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_first <= 1'b0;
+      window_test  <= 1'b0;
+    end else begin
+      window_first <= window_start;
+      if (window_start) window_test <= test_start;
+    end
+  end
+
+  // Carry channel 0 through the WSP under a serial instruction
+  assign serial_shift = a_shift && a_serial;
+
+  // Drive shift, capture and clock enable from the stream or the run
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_left <= '0;
@@ -365,16 +423,39 @@ module cpn_scan_host
     end else begin
       capture_left <= capture_next;
       scan_capture <= stream_capture || run_capture;
-      scan_shift   <= a_shift || run_shift;
-      if (a_shift) scan_in <= shift_bits & channel_mask(a_width);
+      scan_shift   <= (a_shift && !a_serial) || run_shift;
+      if (serial_shift) scan_in <= '0;
+      else if (a_shift) scan_in <= shift_bits & channel_mask(a_width);
       else if (run_shift) scan_in <= run_data & run_channels;
-      if (a_shift) scan_ce <= channel_mask(a_width);
+      if (serial_shift) scan_ce <= '0;
+      else if (a_shift) scan_ce <= channel_mask(a_width);
       else if (run_shift) scan_ce <= run_channels;
-      else if (capture_next != '0) scan_ce <= cfg.capture_ce_mask & CHANNEL_MASK;
+      else if (stream_capture) scan_ce <= cfg.capture_ce_mask & CHANNEL_MASK;
       else if (run_capture) scan_ce <= cfg.capture_ce_mask & CHANNEL_MASK;
       else scan_ce <= '0;
     end
   end
+
+  cpn_host_wsp #(
+      .INDEX(INDEX)
+  ) u_wsp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .instruction   (cfg.instruction),
+      .serial_shift  (serial_shift),
+      .serial_bit    (shift_bits[0]),
+      .window_update (update_next),
+      .window_capture(capture_wr_next),
+      .sticky_clear  (sticky_clear),
+      .loading       (wir_loading),
+      .wsi           (wsi),
+      .wso           (wso),
+      .select_wir    (select_wir),
+      .shift_wr      (shift_wr),
+      .capture_wr    (capture_wr),
+      .update_wr     (update_wr),
+      .wrapper_error (wrapper_error)
+  );
 
   // Split expect and mask off the shifted frame
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,9 +492,16 @@ module cpn_scan_host
     c_bank <= b_bank;
   end
 
-  // Sample scan-out at the end of the shift cycle
+  // Sample scan-out at the end of the shift cycle, channel 0 from wso under
+  // a serial instruction
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) serial_sample <= 1'b0;
+    else serial_sample <= cpn_wir_serial(cfg.instruction);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scan_out_q <= '0;
+    else if (serial_sample) scan_out_q <= {scan_out[MAX_CHANNELS-1:1], wso} & CHANNEL_MASK;
     else scan_out_q <= scan_out & CHANNEL_MASK;
   end
 
@@ -480,12 +568,18 @@ module cpn_scan_host
   else $error("cpn_scan_host %0d: shift scheduled inside the capture window", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) is_data |-> !(cur_complete && next_complete))
   else $error("cpn_scan_host %0d: two frames completed in one word", INDEX);
-  assert property (@(posedge clk) disable iff (!rst_n) capture_left != '0 |-> $stable(cfg))
+  assert property (@(posedge clk) disable iff (!rst_n) capture_left != '0 || window_wait != '0 |->
+      $stable(
+      cfg
+  ))
   else $error("cpn_scan_host %0d: configuration changed inside the capture window", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) is_data |-> $stable(cfg))
   else $error("cpn_scan_host %0d: data word in the cycle the configuration switched", INDEX);
-  assert property (@(posedge clk) disable iff (!rst_n) is_marker |-> capture_left == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) is_marker |-> capture_left == '0 &&
+      window_wait == '0)
   else $error("cpn_scan_host %0d: marker inside the capture window", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) a_shift |-> window_wait == '0)
+  else $error("cpn_scan_host %0d: shift scheduled before a delayed capture window", INDEX);
 
   assert property (@(posedge clk) disable iff (!rst_n) !(a_shift && (run_shift || run_capture)))
   else $error("cpn_scan_host %0d: stream and run drive the channels together", INDEX);
@@ -517,11 +611,13 @@ module cpn_scan_host
   assert property (@(posedge clk) disable iff (!rst_n) a_shift && a_compressed |-> a_step)
   else $error("cpn_scan_host %0d: compressed shift outside the used frames", INDEX);
 
-  assert property (@(posedge clk) disable iff (!rst_n) a_shift |=> scan_shift)
+  assert property (@(posedge clk) disable iff (!rst_n) a_shift |=> scan_shift || shift_wr)
   else $error("cpn_scan_host %0d: frame to shift latency differs", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) a_shift && a_compare |-> ##2 c_valid)
   else $error("cpn_scan_host %0d: shift to compare latency differs", INDEX);
-  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> $past(scan_shift))
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> $past(
+      scan_shift || (shift_wr && !select_wir)
+  ))
   else $error("cpn_scan_host %0d: compare of a cycle without a shift", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $past(c_valid))
   else $error("cpn_scan_host %0d: compare to log write latency differs", INDEX);
@@ -549,5 +645,28 @@ module cpn_scan_host
 
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> !bank_closed[d_bank])
   else $error("cpn_scan_host %0d: log write after the merger may have read its pattern", INDEX);
+
+  // Wrapper serial port
+  assert property (@(posedge clk) disable iff (!rst_n) !(shift_wr && capture_left != '0))
+  else $error("cpn_scan_host %0d: shift_wr inside the capture window", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) update_wr |->
+      select_wir || (window_first && window_test && capture_left != '0 && !scan_capture))
+  else $error("cpn_scan_host %0d: update_wr outside its window cycle and WIR load", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_wr |-> select_wir || ($past(
+      window_first && window_test
+  ) && scan_capture))
+  else $error("cpn_scan_host %0d: capture_wr outside its window cycle and WIR load", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) wir_loading || select_wir |->
+      bus.kind == NET_IDLE)
+  else $error("cpn_scan_host %0d: bus word at the host during its WIR load", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) lbist_busy |->
+      !select_wir && !shift_wr && !capture_wr && !update_wr)
+  else $error("cpn_scan_host %0d: WSP strobe during a logic BIST run", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) shift_wr && !select_wir |-> !scan_shift &&
+      scan_in == '0 && scan_ce == '0)
+  else $error("cpn_scan_host %0d: WPP driven in a serial shift", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) window_wait != '0 |->
+      !scan_capture && !shift_wr && !scan_shift)
+  else $error("cpn_scan_host %0d: strobe before a delayed capture window", INDEX);
 
 endmodule

@@ -13,7 +13,9 @@ module cpn_scan_host_props
     input logic                             scan_shift,
     input logic                             scan_capture,
     input logic          [MAX_CHANNELS-1:0] scan_ce,
-    input logic                             lbist_busy
+    input logic                             lbist_busy,
+    input logic                             select_wir,
+    input logic                             shift_wr
 );
 
   localparam int unsigned COUNT_W = SHIFT_W + 1;
@@ -79,13 +81,24 @@ module cpn_scan_host_props
       shifts < COUNT_W'(cfg.length_minus1) + COUNT_W'(1))
   else $error("cpn_scan_host: more shifts in a pattern than its longest chain");
 
+  // A shift through the WSP clears scan-in, which stays low under a serial instruction
   scan_in_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !scan_shift |-> $stable(scan_in))
+  assert property (@(posedge clk) disable iff (!rst_n) !scan_shift && !(shift_wr && !select_wir)
+      |-> $stable(
+      scan_in
+  ))
   else $error("cpn_scan_host: scan-in changed without a shift");
 
+  scan_in_low_serial :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_wr && !select_wir |-> scan_in == '0)
+  else $error("cpn_scan_host: scan-in driven in a shift through the WSP");
+
+  // Under a test instruction the update cycle comes first, so the core captures C - 1 times
   scan_capture_length :
   assert property (@(posedge clk) disable iff (!rst_n) capture_q && !scan_capture && !cut |->
-      window == 5'(cfg.capture_minus1) + 5'd1)
+      window == 5'(cfg.capture_minus1) + 5'd1 - 5'(cpn_wir_test(
+      cfg.instruction
+  ) && !busy_q))
   else $error("cpn_scan_host: capture window of the wrong length");
 
   scan_capture_after_shift :

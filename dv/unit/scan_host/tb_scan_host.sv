@@ -53,6 +53,13 @@ module tb_scan_host;
   logic          [      WORD_W-1:0]      log_word;
   logic          [             1:0][4:0] log_count;
   logic                                  lbist_busy;
+  logic                                  wsi;
+  logic                                  wso = 1'b0;
+  logic                                  select_wir;
+  logic                                  shift_wr;
+  logic                                  capture_wr;
+  logic                                  update_wr;
+  logic                                  wrapper_error;
 
   always #5 clk = !clk;
 
@@ -70,7 +77,14 @@ module tb_scan_host;
       .scan_shift  (scan_shift),
       .scan_capture(scan_capture),
       .scan_ce     (scan_ce),
-      .scan_out    (scan_out),
+      .scan_out     (scan_out),
+      .wsi          (wsi),
+      .wso          (wso),
+      .select_wir   (select_wir),
+      .shift_wr     (shift_wr),
+      .capture_wr   (capture_wr),
+      .update_wr    (update_wr),
+      .wrapper_error(wrapper_error),
       .log_req     (log_req),
       .log_word    (log_word),
       .log_count   (log_count),

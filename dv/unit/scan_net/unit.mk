@@ -4,7 +4,7 @@ UNIT_TESTS += test-scan-net
 
 SCAN_NET_DIR := $(BUILD)/test-scan-net
 SCAN_NET_SOURCES := dv/tb/tb_prpg_pkg.sv rtl/common/cpn_pkg.sv rtl/common/cpn_fifo.sv rtl/common/cpn_tmr_reg.sv \
-  rtl/net/cpn_node.sv rtl/net/cpn_host_log.sv rtl/net/cpn_prpg.sv rtl/net/cpn_lbist.sv \
+  rtl/net/cpn_node.sv rtl/net/cpn_host_log.sv rtl/net/cpn_prpg.sv rtl/net/cpn_lbist.sv rtl/net/cpn_host_wsp.sv \
   rtl/net/cpn_scan_host.sv rtl/net/cpn_busy_tree.sv rtl/net/cpn_lbist_root.sv rtl/net/cpn_net_root.sv \
   rtl/net/cpn_resp_merger.sv rtl/net/cpn_scan_net.sv \
   dv/unit/scan_net/scan_model_pkg.sv dv/unit/scan_net/tb_scan_net.sv dv/tb/bind/cover_net.sv \
