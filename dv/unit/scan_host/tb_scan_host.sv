@@ -11,6 +11,12 @@
 `ifndef TB_DEPTH
 `define TB_DEPTH 4
 `endif
+`ifndef TB_INDEX
+`define TB_INDEX 5
+`endif
+`ifndef TB_NODES
+`define TB_NODES 6
+`endif
 
 module tb_scan_host;
   import cpn_pkg::*;
@@ -23,13 +29,16 @@ module tb_scan_host;
   localparam int BUS = `TB_BUS;
   localparam int CHANNELS = `TB_CHANNELS;
   localparam int DEPTH = `TB_DEPTH;
-  localparam int INDEX = 5;
+  localparam int INDEX = `TB_INDEX;
+  localparam int NODES = `TB_NODES;
   localparam int HOST_LATENCY = 2;
+  // Cycles by which a test instruction delays the capture window
+  localparam int WINDOW_DELAY = NODES - 1 - INDEX;
 
   function automatic cpn_cfg_t make_cfg();
     cpn_cfg_t cfg;
     cfg = CPN_CFG_DEFAULT;
-    cfg.num_nodes = INDEX + 1;
+    cfg.num_nodes = NODES;
     cfg.bus_width = BUS;
     cfg.channels = CHANNELS;
     cfg.log_depth = DEPTH;
@@ -156,11 +165,13 @@ module tb_scan_host;
 
   always @(posedge clk) begin
     #1;
-    if (core != null && rst_n) begin
+    if (core != null && rst_n && !serial_mode) begin
       if (sample_shift) core.shift(sample_in, sample_ce);
       if (sample_capture) core.capture(sample_ce);
     end
     scan_out = (core != null) ? core.outputs() : '0;
+    // Under a serial instruction channel 0 of scan_out must be ignored
+    if (serial_mode) scan_out[0] = !scan_out[0];
   end
 
   // Check strobes, their content and their cycle
@@ -168,12 +179,25 @@ module tb_scan_host;
     event_t ev;
     if (rst_n && model != null && !lbist_mode) begin
       if (scan_shift && scan_capture) fail("shift inside the capture window");
-      if (scan_shift) begin
+      if (serial_mode && scan_shift) fail("scan_shift under a serial instruction");
+      if (!serial_mode && shift_wr && !select_wir) fail("shift_wr outside a serial instruction");
+      if (scan_shift || (shift_wr && !select_wir)) begin
         if (model.events[0].size() == 0 || model.events[0][0].kind != EV_SHIFT)
           fail("unexpected shift");
         else begin
           ev = model.events[0].pop_front();
-          if (scan_in !== ev.scan_in || scan_ce !== ev.ce)
+          if (serial_mode) begin
+            if (wsi !== ev.scan_in[0] || scan_in !== '0 || scan_ce !== '0)
+              fail($sformatf(
+                   "pattern %0d serial shift %0d: wsi %0b scan_in %h ce %h, expected wsi %0b",
+                   ev.pattern,
+                   ev.index,
+                   wsi,
+                   scan_in,
+                   scan_ce,
+                   ev.scan_in[0]
+                   ));
+          end else if (scan_in !== ev.scan_in || scan_ce !== ev.ce)
             fail($sformatf(
                  "pattern %0d shift %0d: scan_in %h ce %h, expected %h ce %h",
                  ev.pattern,
@@ -189,7 +213,9 @@ module tb_scan_host;
           if (shift_due.size() != 0) void'(shift_due.pop_front());
         end
       end
-      if (scan_capture) begin
+      if (test_mode) begin
+        check_test_window();
+      end else if (scan_capture) begin
         if (model.events[0].size() == 0 || model.events[0][0].kind != EV_CAPTURE)
           fail("unexpected capture");
         else begin
@@ -206,12 +232,180 @@ module tb_scan_host;
         window_length = 0;
       end
       if (!scan_shift && !scan_capture && scan_ce != 0) fail("ce outside shift and capture");
-      if (!scan_shift && scan_in !== held_in)
+      if (!scan_shift && !(shift_wr && !select_wir) && scan_in !== held_in)
         fail($sformatf("scan_in %h between shifts, held value %h", scan_in, held_in));
     end
     if (!rst_n) held_in = '0;
-    else if (scan_shift) held_in = scan_in;
+    else if (scan_shift || (shift_wr && !select_wir)) held_in = scan_in;
   end
+
+
+  // Wrapper serial port: the plan holds what the host must drive in a cycle
+  typedef struct packed {
+    bit select;
+    bit shift;
+    bit capture;
+    bit update;
+    bit wsi;
+    bit mismatch;
+    bit window_update;
+    bit window_capture;
+  } wsp_plan_t;
+
+  wsp_plan_t        wsp_plan        [longint];
+  bit               serial_mode;
+  bit               test_mode;
+  bit        [ 3:0] tb_instruction;
+  int               serial_capture;
+  bit        [31:0] serial_mask;
+  bit        [ 3:0] tb_loaded;
+  bit        [ 3:0] wir_shift;
+  bit        [ 3:0] wir_update;
+  bit               wby;
+  bit               flag_model;
+  bit               held_wsi;
+  bit        [31:0] window_ce;
+  int               loads_seen;
+  int               mismatches_seen;
+  int               windows_seen;
+  bit               sample_select;
+  bit               sample_shift_wr;
+  bit               sample_capture_wr;
+  bit               sample_update_wr;
+  bit               sample_wsi;
+
+  // Behavioral wrapper: WIR, WBY, and under a serial instruction the WBR as
+  // channel 0 of the core, captured once per capture_wr
+  always @(negedge clk) begin
+    sample_select = select_wir;
+    sample_shift_wr = shift_wr;
+    sample_capture_wr = capture_wr;
+    sample_update_wr = update_wr;
+    sample_wsi = wsi;
+  end
+
+  always @(posedge clk) begin
+    #1;
+    if (!rst_n) begin
+      wir_shift  = '0;
+      wir_update = WS_BYPASS;
+      wby        = 1'b0;
+    end else if (sample_select) begin
+      if (sample_capture_wr) wir_shift = wir_update;
+      if (sample_shift_wr) wir_shift = {sample_wsi, wir_shift[3:1]};
+      if (sample_update_wr) wir_update = wir_shift;
+    end else if (cpn_wir_serial(wir_update)) begin
+      if (sample_shift_wr && core != null) core.shift(32'(sample_wsi), 32'h1);
+      if (sample_capture_wr && core != null) core.capture(32'h1);
+    end else begin
+      if (sample_shift_wr) wby = sample_wsi;
+      if (sample_capture_wr) wby = 1'b0;
+    end
+    if (select_wir) wso = wir_shift[0];
+    else if (cpn_wir_serial(wir_update)) wso = (core != null) ? core.outputs() [0] : 1'b0;
+    else wso = wby;
+  end
+
+  // Plan a WIR load for a configuration that takes effect in cycle c: the
+  // readback of bit i is sampled at the edge ending c + 3 + i and found a cycle later
+  function automatic void plan_load(longint c, bit [3:0] opcode, bit [3:0] previous,
+                                    bit [3:0] held);
+    wsp_plan_t entry = '0;
+    entry.select = 1'b1;
+    entry.capture = 1'b1;
+    wsp_plan[c+2] = entry;
+    for (int i = 0; i < 4; i++) begin
+      entry = '0;
+      entry.select = 1'b1;
+      entry.shift = 1'b1;
+      entry.wsi = opcode[i];
+      wsp_plan[c+3+i] = entry;
+    end
+    entry = '0;
+    entry.select = 1'b1;
+    entry.update = 1'b1;
+    wsp_plan[c+7] = entry;
+    for (int i = 0; i < 4; i++) if (held[i] != previous[i]) wsp_plan[c+4+i].mismatch = 1'b1;
+  endfunction
+
+  // Plan the window of a capture marker at the host's input in cycle m under
+  // a test instruction: update alone, then capture_wr with the first capture
+  function automatic void plan_window(longint m, int capture);
+    longint first = m + HOST_LATENCY + WINDOW_DELAY;
+    wsp_plan[first].update = 1'b1;
+    wsp_plan[first].window_update = 1'b1;
+    if (capture >= 2) wsp_plan[first+1].capture = 1'b1;
+    for (int j = 1; j < capture; j++) wsp_plan[first+j].window_capture = 1'b1;
+  endfunction
+
+  // Check scan_capture and scan_ce of a window under a test instruction
+  function automatic void check_test_window();
+    wsp_plan_t want = wsp_plan.exists(cycle) ? wsp_plan[cycle] : '0;
+    if (scan_capture !== want.window_capture)
+      fail($sformatf("scan_capture %0b, expected %0b under a test instruction", scan_capture,
+                     want.window_capture));
+    if (want.window_capture && scan_ce !== window_ce)
+      fail($sformatf("window ce %h, expected %h", scan_ce, window_ce));
+    if (want.window_update) begin
+      windows_seen++;
+      if (model.events[0].size() == 0 || model.events[0][0].kind != EV_CAPTURE)
+        fail("update cycle of an unexpected window");
+      else void'(model.events[0].pop_front());
+    end
+  endfunction
+
+  // Check every WSP output and the wrapper-error flag in every cycle
+  always @(negedge clk) begin
+    wsp_plan_t want;
+    if (!rst_n) begin
+      flag_model = 1'b0;
+      held_wsi   = 1'b0;
+    end else if (model != null) begin
+      want = wsp_plan.exists(cycle) ? wsp_plan[cycle] : '0;
+      if (select_wir !== want.select || capture_wr !== want.capture || update_wr !== want.update)
+        fail($sformatf(
+             "WSP select %0b capture %0b update %0b, expected %0b %0b %0b",
+             select_wir,
+             capture_wr,
+             update_wr,
+             want.select,
+             want.capture,
+             want.update
+             ));
+      if (want.select && (shift_wr !== want.shift || (want.shift && wsi !== want.wsi)))
+        fail($sformatf(
+             "WIR load shift %0b wsi %0b, expected %0b %0b", shift_wr, wsi, want.shift, want.wsi));
+      if (!shift_wr && wsi !== held_wsi) fail("wsi changed without a shift");
+      if (shift_wr) held_wsi = wsi;
+      if ((shift_wr || capture_wr || update_wr || select_wir) && lbist_busy)
+        fail("WSP strobe during a logic BIST run");
+      if (wrapper_error !== flag_model)
+        fail($sformatf("wrapper_error %0b, expected %0b", wrapper_error, flag_model));
+      if (want.mismatch) mismatches_seen++;
+      flag_model = want.mismatch || (flag_model && !sticky_clear);
+    end
+  end
+
+  // Apply a configuration as the node would; an instruction change loads
+  // the WIR, and the root then sends nothing for WIR_GAP cycles. With
+  // clear_at set, a sticky-fail clear reaches the host that many cycles on.
+  task automatic apply_cfg(cpn_node_cfg_t c, int clear_at = -1);
+    longint start = cycle;
+    cfg = c;
+    serial_mode = cpn_wir_serial(c.instruction);
+    test_mode = cpn_wir_test(c.instruction);
+    window_ce = c.capture_ce_mask & low_mask(CHANNELS);
+    if (c.instruction != tb_loaded) begin
+      plan_load(start, c.instruction, tb_loaded, wir_update);
+      tb_loaded = c.instruction;
+      loads_seen++;
+      for (int i = 0; i <= WIR_GAP; i++) begin
+        if (i == clear_at) sticky_clear = 1'b1;
+        @(posedge clk);
+        #1 sticky_clear = 1'b0;
+      end
+    end
+  endtask
 
   // Drive one pattern as the network would, with random idle cycles. With
   // cut_words set, only that many payload words go out, then an abort marker
@@ -265,6 +459,7 @@ module tb_scan_host;
 '{pattern_abort: 1'b0, pattern: PATTERN_W'(pattern)}
       );
       window_due = cycle + HOST_LATENCY;
+      if (test_mode) plan_window(cycle, int'(cfg.capture_minus1) + 1);
     end else begin
       bus.payload = NET_PAYLOAD_W'(cpn_net_marker_t
 '{pattern_abort: 1'b1, pattern: PATTERN_W'(pattern)}
@@ -313,7 +508,6 @@ module tb_scan_host;
   endtask
 
   function automatic cpn_node_cfg_t node_cfg(host_cfg_t h);
-    /*verilator no_inline_task*/
     cpn_node_cfg_t c;
     c.active = h.active;
     c.compare = h.compare;
@@ -324,6 +518,15 @@ module tb_scan_host;
     c.capture_ce_mask = h.ce_mask;
     c.compressed = h.compressed;
     c.inputs_log2 = 2'(h.inputs_log2);
+    // Under a test instruction the core captures C - 1 times, and under a
+    // serial one the model's capture is the WBR's single capture
+    c.instruction = tb_instruction;
+    if (cpn_wir_serial(tb_instruction)) begin
+      c.capture_minus1 = 4'(serial_capture - 1);
+      c.capture_ce_mask = serial_mask;
+    end else if (cpn_wir_test(tb_instruction)) begin
+      c.capture_minus1 = 4'(h.capture);
+    end
     return c;
   endfunction
 
@@ -336,7 +539,7 @@ module tb_scan_host;
     ids[0]  = 0;
     cfgs[0] = h;
     model.config_words(ids, cfgs, 1'b1, frames, frame_bits, scratch);
-    cfg = node_cfg(h);
+    apply_cfg(node_cfg(h));
     // The end marker always passes the node a cycle ahead of the next word
     @(posedge clk);
     #1;
@@ -348,7 +551,7 @@ module tb_scan_host;
       model.make_pattern(error_permille, mask_permille, words);
       expected = (model.logs.size() > logs_before) ? model.logs.pop_back() : null;
       drive_pattern(words, pattern);
-      repeat (24) @(posedge clk);
+      repeat (24 + (test_mode ? WINDOW_DELAY + 1 : 0)) @(posedge clk);
       #1;
       check_log(pattern, expected);
     end
@@ -364,6 +567,14 @@ module tb_scan_host;
     run_shift_total = 0;
     bus = '0;
     cfg = '0;
+    tb_instruction = WS_BYPASS;
+    tb_loaded = WS_BYPASS;
+    serial_mode = 1'b0;
+    test_mode = 1'b0;
+    wsp_plan.delete();
+    loads_seen = 0;
+    mismatches_seen = 0;
+    windows_seen = 0;
     model = new(1, BUS, CHANNELS, DEPTH);
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
@@ -434,7 +645,7 @@ module tb_scan_host;
     cfgs[0].offset = 0;
     cfgs[0].length = frames;
     model.config_words(ids, cfgs, 1'b1, frames, frame_bits, scratch);
-    cfg = node_cfg(cfgs[0]);
+    apply_cfg(node_cfg(cfgs[0]));
     @(posedge clk);
     #1;
     for (int r = 0; r < 4; r++) begin
@@ -721,7 +932,7 @@ module tb_scan_host;
       ids[0]  = 0;
       cfgs[0] = compressed_host(3 - r, 1'b1, frame_bits, 8);
       model.config_words(ids, cfgs, 1'b1, (32 >> (3 - r)) + 8, frame_bits, scratch);
-      cfg = node_cfg(cfgs[0]);
+      apply_cfg(node_cfg(cfgs[0]));
       @(posedge clk);
       #1;
       pattern = model.pattern;
@@ -930,7 +1141,7 @@ module tb_scan_host;
     string end_text = complete ? "last shift" : "abort marker";
     string verdict = complete ? (match ? "passed" : "failed") : "aborted";
     if (seed == 0) seed = 32'h1;
-    cfg = node_cfg(h);
+    apply_cfg(node_cfg(h));
     idle_cycles(2);
     full = predict_run(core.clone(), h, n, seed, misr_mask, -1, scratch);
     outcome = predict_run(core.clone(), h, n, seed, misr_mask, complete ? -1 : abort_at, run_ports);
@@ -1131,7 +1342,7 @@ module tb_scan_host;
     lbist_mode = 1'b1;
     run_first = -1;
     run_ports = {};
-    cfg = node_cfg(h);
+    apply_cfg(node_cfg(h));
     idle_cycles(2);
     send_record(32'hACE1_0001, '1, 32'h0);
     send_marker(1'b1);
@@ -1159,6 +1370,112 @@ module tb_scan_host;
     end_case("lbist_abort");
   endtask
 
+
+  // WIR loads of every opcode on an active and an inactive host, repeated
+  // and unlisted opcodes, readback mismatches from a wrapper left in another
+  // instruction, a clear meeting a mismatch and a clear after one
+  task automatic case_wir_load();
+    host_cfg_t h;
+    int frame_bits = 3 * CHANNELS + 6;
+    bit [3:0] order[$];
+    start_case();
+    bubble_permille = 50;
+    make_core(8);
+    if (frame_bits < BUS) frame_bits = BUS + 2;
+    for (int op = 1; op < 16; op++) order.push_back(4'(op));
+    order.shuffle();
+    order.push_back(order[$]);
+    order.push_back(4'(WS_BYPASS));
+    foreach (order[r]) begin
+      bit upset = (r % 4 == 1);
+      int clear_at = -1;
+      h = random_host(8, frame_bits);
+      h.active = (r % 3 != 0);
+      tb_instruction = order[r];
+      if (upset) begin
+        bit [3:0] left;
+        do left = 4'($urandom()); while (left == wir_update);
+        wir_update = left;
+        // Clear in the cycle the first mismatching bit is found, or after the load
+        for (int i = 0; i < 4; i++) begin
+          if (clear_at < 0 && left[i] != tb_loaded[i]) clear_at = (r % 8 == 1) ? 4 + i : 8;
+        end
+      end
+      $display("  load %h after %h, %s host%s", order[r], tb_loaded, h.active ? "active" :
+                   "inactive", upset ? $sformatf(", wrapper holds %h, clear at %0d", wir_update,
+                                                 clear_at) : "");
+      apply_cfg(node_cfg(h), clear_at);
+      if (cpn_wir_test(order[r]) || cpn_wir_serial(order[r])) begin
+        // Patterns under these instructions have cases of their own
+        idle_cycles(4);
+      end else begin
+        h.active = 1'b1;
+        h.length = 8;
+        run_patterns(h, 8, frame_bits, 1, 60);
+      end
+      if (wir_update !== order[r]) fail($sformatf("wrapper holds %h after the load", wir_update));
+    end
+    if (mismatches_seen == 0) fail("no readback mismatch planned");
+    $display("  %0d WIR loads, %0d mismatching readback bits", loads_seen, mismatches_seen);
+    end_case("wir_load_and_readback");
+  endtask
+
+  function automatic string instruction_name(bit [3:0] opcode);
+    cpn_wir_e value = cpn_wir_e'(opcode);
+    return value.name();
+  endfunction
+
+  // Serial instructions carry channel 0 through the WSP, then parallel test
+  // instructions shift on the WPP, each with the delayed and shaped window
+  task automatic case_wsp_patterns(string name, int bubbles);
+    host_cfg_t h;
+    int frame_bits;
+    int wbr = $urandom_range(2, 20);
+    int lengths[] = new[CHANNELS];
+    cpn_wir_e serial_ops[3] = '{WS_PRELOAD, WS_EXTEST, WS_INTEST};
+    cpn_wir_e parallel_ops[2] = '{WP_EXTEST, WP_INTEST};
+    start_case();
+    bubble_permille = bubbles;
+    foreach (lengths[c]) lengths[c] = (c == 0) ? wbr : $urandom_range(1, 16);
+    core = new(CHANNELS, lengths);
+    model.attach_core(0, core.clone());
+    for (int r = 0; r < 6; r++) begin
+      int frames = wbr + $urandom_range(0, 4);
+      frame_bits = $urandom_range(3, 40);
+      if (frame_bits < BUS) frame_bits = BUS + $urandom_range(0, 5);
+      tb_instruction = serial_ops[r%3];
+      serial_capture = $urandom_range(2, 16);
+      serial_mask = $urandom();
+      h = random_host(frames, frame_bits);
+      h.width = 1;
+      h.compare = (r != 2);
+      h.length = wbr;
+      h.capture = 1;
+      h.ce_mask = 32'h1;
+      h.offset = $urandom_range(0, frame_bits - (h.compare ? 3 : 1));
+      $display("  %s: WBR %0d, P %0d, F %0d, C %0d", instruction_name(tb_instruction), wbr, frames,
+               frame_bits, serial_capture);
+      run_patterns(h, frames, frame_bits, 2, 80);
+    end
+    for (int r = 0; r < 4; r++) begin
+      int frames = $urandom_range(16, 20);
+      frame_bits = $urandom_range(3 * CHANNELS, 3 * CHANNELS + 40);
+      if (frame_bits < BUS) frame_bits = BUS + 2;
+      tb_instruction = parallel_ops[r%2];
+      h = random_host(frames, frame_bits);
+      h.length = frames;
+      h.capture = $urandom_range(1, 15);
+      $display("  %s: w %0d, P %0d, F %0d, C %0d", instruction_name(tb_instruction), h.width, frames,
+               frame_bits, h.capture + 1);
+      run_patterns(h, frames, frame_bits, 2, 80);
+    end
+    tb_instruction = WS_CLAMP;
+    run_patterns(random_host(16, 3 * CHANNELS + 8), 16, 3 * CHANNELS + 8, 1, 80);
+    if (windows_seen == 0) fail("no window under a test instruction");
+    $display("  %0d windows under test instructions, delay %0d", windows_seen, WINDOW_DELAY);
+    end_case(name);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1166,8 +1483,8 @@ module tb_scan_host;
     timing_state = 32'h9E37_79B9 ^ seed;
     errors = 0;
     cycle = 0;
-    $display("scan host testbench: B = %0d, %0d channels, log depth %0d, seed %0d", BUS, CHANNELS,
-             DEPTH, seed);
+    $display("scan host testbench: B = %0d, %0d channels, log depth %0d, host %0d of %0d, seed %0d",
+             BUS, CHANNELS, DEPTH, INDEX, NODES, seed);
     case_random("random_frames", 12, 0);
     case_random("random_frames_with_bubbles", 12, 300);
     case_full_frame();
@@ -1185,6 +1502,9 @@ module tb_scan_host;
     case_compressed_modes();
     case_compressed_unknown();
     case_compressed_abort();
+    case_wir_load();
+    case_wsp_patterns("wsp_serial_and_parallel", 0);
+    case_wsp_patterns("wsp_serial_and_parallel_with_bubbles", 300);
     $display("scan host testbench done: %0d errors", errors);
     if (errors != 0) $fatal(1, "scan host testbench failed");
     $finish;

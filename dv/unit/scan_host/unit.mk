@@ -8,11 +8,12 @@ SCAN_HOST_SOURCES := dv/tb/tb_prpg_pkg.sv rtl/common/cpn_pkg.sv rtl/net/cpn_host
   dv/unit/scan_net/scan_model_pkg.sv \
   dv/unit/scan_host/tb_scan_host.sv dv/tb/bind/scan_host_props.sv
 
-# name: bus channels depth seed
+# name: bus channels depth seed host nodes; the host's capture window under a test
+# instruction is delayed by nodes - 1 - host cycles
 SCAN_HOST_BUILDS := b32 b16 b8
-SCAN_HOST_b32 := 32 32 4 21
-SCAN_HOST_b16 := 16 3 16 22
-SCAN_HOST_b8 := 8 7 1 23
+SCAN_HOST_b32 := 32 32 4 21 5 6
+SCAN_HOST_b16 := 16 3 16 22 5 64
+SCAN_HOST_b8 := 8 7 1 23 0 9
 
 COVERAGE_RUNS += $(foreach build,$(SCAN_HOST_BUILDS),test-scan-host.$(build).$(call scan_host_word,$(build),4))
 
@@ -29,7 +30,8 @@ $(SCAN_HOST_DIR)/%/Vtb_scan_host: $(SCAN_HOST_SOURCES)
 	verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	  -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  +define+TB_BUS=$(call scan_host_word,$*,1) +define+TB_CHANNELS=$(call scan_host_word,$*,2) \
-	  +define+TB_DEPTH=$(call scan_host_word,$*,3) \
+	  +define+TB_DEPTH=$(call scan_host_word,$*,3) +define+TB_INDEX=$(call scan_host_word,$*,5) \
+	  +define+TB_NODES=$(call scan_host_word,$*,6) \
 	  $(COVERAGE_VERILATOR_FLAGS) --top-module tb_scan_host -Mdir $(@D) $(SCAN_HOST_OPT) $(VERILATOR_JOBS) $(SCAN_HOST_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -30 $(@D)/build.log; exit 1)
 
