@@ -202,4 +202,59 @@ module scan_marker_gap
 
 endmodule
 
+// Quiet time of the bus at one node with core wrappers: after a capture
+// marker C + K cycles, and N - 1 more under a test instruction; after an
+// abort marker, or any marker of an inactive node, K; and after an end
+// marker that changes the node's instruction, WIR_GAP cycles from the one
+// in which the new instruction takes effect
+module scan_wsp_gap
+  import cpn_pkg::*;
+#(
+    parameter int unsigned NODES = 1
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  cpn_net_bus_t  bus,
+    input  cpn_node_cfg_t cfg,
+    output logic          quiet
+);
+
+  cpn_net_marker_t             marker;
+  logic            [      5:0] gap_left;
+  logic            [WIR_W-1:0] instruction_q;
+  logic                        instruction_changed;
+  logic            [      3:0] wir_gap_left;
+
+  assign marker = cpn_net_marker_t'(bus.payload[$bits(cpn_net_marker_t)-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_left <= '0;
+    end else if (bus.kind == NET_MARKER) begin
+      if (marker.pattern_abort || !cfg.active) gap_left <= 6'(CAPTURE_MARGIN);
+      else if (cpn_wir_test(cfg.instruction))
+        gap_left <= 6'(cfg.capture_minus1) + 6'd1 + 6'(CAPTURE_MARGIN) + 6'(NODES - 1);
+      else gap_left <= 6'(cfg.capture_minus1) + 6'd1 + 6'(CAPTURE_MARGIN);
+    end else if (gap_left != '0) begin
+      gap_left <= gap_left - 6'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) instruction_q <= WS_BYPASS;
+    else instruction_q <= cfg.instruction;
+  end
+
+  assign instruction_changed = (cfg.instruction != instruction_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wir_gap_left <= '0;
+    else if (instruction_changed) wir_gap_left <= 4'(WIR_GAP - 1);
+    else if (wir_gap_left != '0) wir_gap_left <= wir_gap_left - 4'd1;
+  end
+
+  assign quiet = (gap_left != '0) || instruction_changed || (wir_gap_left != '0);
+
+endmodule
+
 `endif

@@ -3,7 +3,8 @@
 module cpn_scan_host_props
   import cpn_pkg::*;
 #(
-    parameter int unsigned CHANNELS = 1
+    parameter int unsigned CHANNELS = 1,
+    parameter int unsigned DELAY = 0
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -14,8 +15,11 @@ module cpn_scan_host_props
     input logic                             scan_capture,
     input logic          [MAX_CHANNELS-1:0] scan_ce,
     input logic                             lbist_busy,
+    input logic                             run_hold,
     input logic                             select_wir,
-    input logic                             shift_wr
+    input logic                             shift_wr,
+    input logic                             capture_wr,
+    input logic                             update_wr
 );
 
   localparam int unsigned COUNT_W = SHIFT_W + 1;
@@ -29,6 +33,12 @@ module cpn_scan_host_props
   logic                               capture_q;
   logic                               busy_q;
   logic                               cut;
+  logic                               capture_marker;
+  logic                               test_marker;
+  logic                               window_due;
+  logic                               functional_seen;
+  logic            [       DELAY+2:0] test_seen;
+  logic            [             4:0] window_left;
 
   // Channels a shift drives: the active ones below the configured count
   assign marker = cpn_net_marker_t'(bus.payload[$bits(cpn_net_marker_t)-1:0]);
@@ -101,9 +111,68 @@ module cpn_scan_host_props
   ) && !busy_q))
   else $error("cpn_scan_host: capture window of the wrong length");
 
+  // Follow the window of every capture marker the host takes: it opens two
+  // cycles on, or DELAY cycles later under a test instruction
+  assign capture_marker = bus.kind == NET_MARKER && !marker.pattern_abort && cfg.active && !run_hold;
+  assign test_marker = capture_marker && cpn_wir_test(cfg.instruction);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      functional_seen <= 1'b0;
+      test_seen <= '0;
+    end else begin
+      functional_seen <= capture_marker && !test_marker;
+      test_seen <= {test_seen[DELAY+1:0], test_marker};
+    end
+  end
+
+  assign window_due = functional_seen || test_seen[DELAY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_left <= '0;
+    else if (window_due) window_left <= 5'(cfg.capture_minus1) + 5'd1;
+    else if (window_left != '0) window_left <= window_left - 5'd1;
+  end
+
+  wsp_no_shift_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !(shift_wr && (window_left != '0 ||
+      scan_capture)))
+  else $error("cpn_scan_host: shift_wr inside the capture window");
+
+  wsp_update_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) test_marker |-> ##(DELAY + 2)
+      update_wr && !select_wir && !scan_capture && scan_ce == '0)
+  else $error("cpn_scan_host: no update_wr alone in the first window cycle");
+
+  wsp_capture_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) test_marker && cfg.capture_minus1 != '0 |->
+      ##(DELAY + 3) capture_wr && scan_capture)
+  else $error("cpn_scan_host: no capture_wr with the first capture");
+
+  wsp_update_only :
+  assert property (@(posedge clk) disable iff (!rst_n) update_wr && !select_wir |->
+      test_seen[DELAY+1])
+  else $error("cpn_scan_host: update_wr outside its window cycle and WIR load");
+
+  // The configuration holds through the window, so its C applies here
+  wsp_capture_only :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_wr && !select_wir |->
+      test_seen[DELAY+2] && cfg.capture_minus1 != '0)
+  else $error("cpn_scan_host: capture_wr outside its window cycle and WIR load");
+
+  wsp_load_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      select_wir
+  ) |-> capture_wr ##1
+      (shift_wr && select_wir) [* WIR_W] ##1 (update_wr && select_wir) ##1 !select_wir)
+  else $error("cpn_scan_host: WIR load out of order");
+
   scan_capture_after_shift :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(scan_capture) && shifts != '0);
 
 endmodule
 
-bind cpn_scan_host cpn_scan_host_props #(.CHANNELS(CFG.channels)) u_scan_host_props (.*);
+bind cpn_scan_host cpn_scan_host_props #(
+    .CHANNELS(CFG.channels),
+    .DELAY   (CFG.num_nodes - 1 - INDEX)
+) u_scan_host_props (.*);

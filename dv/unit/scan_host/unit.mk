@@ -6,7 +6,7 @@ SCAN_HOST_DIR := $(BUILD)/test-scan-host
 SCAN_HOST_SOURCES := dv/tb/tb_prpg_pkg.sv rtl/common/cpn_pkg.sv rtl/net/cpn_host_log.sv \
   rtl/net/cpn_prpg.sv rtl/net/cpn_lbist.sv rtl/net/cpn_host_wsp.sv rtl/net/cpn_scan_host.sv \
   dv/unit/scan_net/scan_model_pkg.sv \
-  dv/unit/scan_host/tb_scan_host.sv dv/tb/bind/scan_host_props.sv
+  dv/unit/scan_host/tb_scan_host.sv dv/tb/bind/scan_host_props.sv dv/tb/bind/cover_wsp.sv
 
 # name: bus channels depth seed host nodes; the host's capture window under a test
 # instruction is delayed by nodes - 1 - host cycles
