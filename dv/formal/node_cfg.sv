@@ -41,7 +41,8 @@ module node_cfg
   end
 
   // Reference: keep the last record naming this node since the last end
-  // marker, switch to it at the marker, else go inactive on clear_others
+  // marker, switch to it at the marker, else go inactive on clear_others;
+  // an end marker with cancel set drops the record and switches nothing
   cpn_node_cfg_t model_cfg;
   cpn_node_cfg_t model_record;
   logic          model_named;
@@ -56,7 +57,8 @@ module node_cfg
     end else if (bus_in.kind == NET_CONFIG) begin
       if (record.last) begin
         model_named <= 1'b0;
-        if (model_named) model_cfg <= model_record;
+        if (record.cancel) model_cfg <= model_cfg;
+        else if (model_named) model_cfg <= model_record;
         else if (record.clear_others) model_cfg.active <= 1'b0;
       end else if (record.node == NODE_W'(INDEX)) begin
         model_named <= 1'b1;
@@ -95,6 +97,8 @@ module node_cfg
       cover (bus_in.kind == NET_CONFIG && record.last && record.clear_others && !model_named &&
              cfg.active);
       cover (cfg_disagree && cfg.active && u_node.u_cfg.copy_b.active == 1'b0);
+      cover (bus_in.kind == NET_CONFIG && record.last && record.cancel && model_named &&
+             cfg.active);
     end
   end
 

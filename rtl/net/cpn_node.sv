@@ -42,12 +42,12 @@ module cpn_node
   assign record = cpn_net_config_t'(bus_in.payload);
   assign is_config = (bus_in.kind == NET_CONFIG);
   assign is_mine = is_config && !record.last && (record.node == NODE_W'(INDEX));
-  assign is_end = is_config && record.last;
+  assign is_end = is_config && record.last && !record.cancel;
 
-  // Hold the last record naming this node
+  // Hold the last record naming this node until any end marker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pending_valid <= 1'b0;
-    else if (is_end) pending_valid <= 1'b0;
+    else if (is_config && record.last) pending_valid <= 1'b0;
     else if (is_mine) pending_valid <= 1'b1;
   end
 
@@ -56,9 +56,9 @@ module cpn_node
     else if (is_mine) pending <= record.cfg;
   end
 
-  // Switch at the end-of-configuration marker, unless it cancels the records
+  // Switch at the end-of-configuration marker
   always_comb begin
-    cfg_write = is_end && !record.cancel && (pending_valid || record.clear_others);
+    cfg_write = is_end && (pending_valid || record.clear_others);
     cfg_next  = cfg;
     if (pending_valid) cfg_next = pending;
     else cfg_next.active = 1'b0;
@@ -80,7 +80,8 @@ module cpn_node
   else $error("cpn_node %0d: configuration copies still disagree", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_write |=> cfg == $past(cfg))
   else $error("cpn_node %0d: configuration changed outside the end marker", INDEX);
-  assert property (@(posedge clk) disable iff (!rst_n) is_end && record.cancel |=> cfg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) is_config && record.last && record.cancel |=>
+      cfg == $past(
       cfg
   ) && !pending_valid)
   else $error("cpn_node %0d: cancelled configuration written", INDEX);

@@ -151,9 +151,9 @@ module cpn_scan_host
   // Capture window under a test instruction
   logic              [     DELAY_W-1:0] window_wait;
   logic                                 window_test;
-  logic                                 window_start;
+  logic                                 marker_test;
+  logic                                 marker_due;
   logic                                 window_first;
-  logic                                 test_start;
   logic                                 update_next;
   logic                                 capture_wr_next;
   logic                                 serial_shift;
@@ -291,7 +291,7 @@ module cpn_scan_host
       a_shift  <= is_data && (cur_complete || next_complete) && in_range;
       a_step   <= is_data && (cur_complete || next_complete) && in_use && cfg.compressed;
       a_first  <= (bus.kind == NET_DATA) && word.first;
-      a_marker <= is_marker;
+      a_marker <= marker_due;
       if (run_hold) a_first <= 1'b0;
     end
   end
@@ -375,27 +375,28 @@ module cpn_scan_host
   );
 
   // Take a compressed shift from the decompressor
-  assign shift_bits = a_compressed ? stream_bits : frame[MAX_CHANNELS-1:0];
+  assign shift_bits  = a_compressed ? stream_bits : frame[MAX_CHANNELS-1:0];
 
-  // Delay the window of a test instruction by N - 1 - k cycles
+  // Hold the capture marker of a test instruction for N - 1 - k cycles
+  // before stage A, so that every such host opens its window together
+  assign marker_test = is_marker && cpn_wir_test(cfg.instruction);
+
   if (DELAY == 0) begin : g_no_delay
-    assign window_start = a_marker;
-    assign test_start   = a_marker && a_test;
-    assign window_wait  = '0;
+    assign marker_due  = is_marker;
+    assign window_wait = '0;
   end else begin : g_delay
-    assign window_start = (a_marker && !a_test) || (window_wait == DELAY_W'(1));
-    assign test_start   = (window_wait == DELAY_W'(1));
+    assign marker_due = (is_marker && !marker_test) || (window_wait == DELAY_W'(1));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) window_wait <= '0;
-      else if (a_marker && a_test) window_wait <= DELAY_W'(DELAY);
+      else if (marker_test) window_wait <= DELAY_W'(DELAY);
       else if (window_wait != '0) window_wait <= window_wait - DELAY_W'(1);
     end
   end
 
   // Shape the window: update alone, then capture with the core's first capture
-  assign capture_next = window_start ? a_capture : (capture_left != '0) ? capture_left - 5'd1 : '0;
-  assign update_next = test_start;
+  assign capture_next = a_marker ? a_capture : (capture_left != '0) ? capture_left - 5'd1 : '0;
+  assign update_next = a_marker && a_test;
   assign capture_wr_next = window_first && window_test && (capture_next != '0);
   assign stream_capture = (capture_next != '0) && !update_next;
 
@@ -404,8 +405,8 @@ module cpn_scan_host
       window_first <= 1'b0;
       window_test  <= 1'b0;
     end else begin
-      window_first <= window_start;
-      if (window_start) window_test <= test_start;
+      window_first <= a_marker;
+      if (a_marker) window_test <= a_test;
     end
   end
 
@@ -430,7 +431,8 @@ module cpn_scan_host
       if (serial_shift) scan_ce <= '0;
       else if (a_shift) scan_ce <= channel_mask(a_width);
       else if (run_shift) scan_ce <= run_channels;
-      else if (stream_capture) scan_ce <= cfg.capture_ce_mask & CHANNEL_MASK;
+      else if (update_next) scan_ce <= '0;
+      else if (capture_next != '0) scan_ce <= cfg.capture_ce_mask & CHANNEL_MASK;
       else if (run_capture) scan_ce <= cfg.capture_ce_mask & CHANNEL_MASK;
       else scan_ce <= '0;
     end
@@ -666,7 +668,7 @@ module cpn_scan_host
       scan_in == '0 && scan_ce == '0)
   else $error("cpn_scan_host %0d: WPP driven in a serial shift", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) window_wait != '0 |->
-      !scan_capture && !shift_wr && !scan_shift)
-  else $error("cpn_scan_host %0d: strobe before a delayed capture window", INDEX);
+      !scan_capture && !a_shift && !is_data)
+  else $error("cpn_scan_host %0d: shift or capture before a delayed capture window", INDEX);
 
 endmodule
