@@ -28,9 +28,9 @@ SIM_THREAD_ARGS = --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS)
 sim_run = $(SIMULATOR) sim $(SIM_THREAD_ARGS) -f $(1) $(2) --top $(3) --seed $(4) $(5)
 
 # Read the whole design and refuse latches, loops, undriven and multiply driven nets:
-# top, file list, models of macros (read first and not judged)
+# top, file list, models of macros (read first and not judged), top parameters
 elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches $(foreach file,$(3),--ours $(file)) \
-  -f $(2)
+  $(foreach param,$(4),-G"$(param)") -f $(2)
 
 # Synthesize a top at the slow corner: top, file list, SDC, netlist, liberty files
 synth_run = $(SYNTHESIS) --top $(1) $(foreach lib,$(5),--lib $(lib)) --sdc $(3) \
