@@ -129,7 +129,20 @@ $(LOGS):
 # output of two jobs never interleaves.
 build_list_of = $(call build_list,$(filter $(1):%,$(BUILDS)))
 top_jobs = $(foreach build,$(BUILDS),$(1)-$(call build_top,$(build)))
-LINT_JOBS = $(call top_jobs,lint-verilator) $(call top_jobs,lint-slang)
+
+# The core wrapper is linted and read alone at its default size and at its layout
+# size, given as inputs, outputs, internal chains and WBR chains
+WRAPPER_TOP := cpn_wrapper
+WRAPPER_F := rtl/wrapper.f
+WRAPPER_VLT := rtl/wrapper/cpn_wrapper.vlt
+WRAPPER_SIZES := default layout
+WRAPPER_SIZE_layout := 256 256 8 4
+wrapper_jobs = $(foreach size,$(WRAPPER_SIZES),$(1)-wrapper-$(size))
+wrapper_params = $(if $(WRAPPER_SIZE_$(1)),CFG=$(shell printf "128'h%08x%08x%08x%08x" \
+  $(WRAPPER_SIZE_$(1))))
+
+LINT_JOBS = $(call top_jobs,lint-verilator) $(call top_jobs,lint-slang) \
+  $(call wrapper_jobs,lint-verilator) $(call wrapper_jobs,lint-slang)
 
 # Run make jobs side by side and gather their logs in job order: jobs, log
 define run_jobs
@@ -145,7 +158,7 @@ lint: | $(LOGS)
 	$(call run_jobs,$(LINT_JOBS),$(LOGS)/lint.log)
 
 lint-verilator lint-slang: | $(LOGS)
-	$(call run_jobs,$(call top_jobs,$@),$(LOGS)/$@.log)
+	$(call run_jobs,$(call top_jobs,$@) $(call wrapper_jobs,$@),$(LOGS)/$@.log)
 
 lint-verilator-%: | $(LOGS)
 	@echo "Lint: Verilator -Wall on $*"
@@ -156,13 +169,29 @@ lint-slang-%: | $(LOGS)
 	@echo "Lint: slang on $*"
 	@$(call job_log,slang --top $* -f $(call build_list_of,$*) $(MACRO_SOURCES),$(LOGS)/$@.log)
 
+lint-verilator-wrapper-%: | $(LOGS)
+	@echo "Lint: Verilator -Wall on $(WRAPPER_TOP), $* size"
+	@$(call job_log,verilator --lint-only -Wall --top-module $(WRAPPER_TOP) \
+	  $(foreach param,$(call wrapper_params,$*),-G"$(param)") $(WRAPPER_VLT) -f $(WRAPPER_F), \
+	  $(LOGS)/$@.log)
+
+lint-slang-wrapper-%: | $(LOGS)
+	@echo "Lint: slang on $(WRAPPER_TOP), $* size"
+	@$(call job_log,slang --top $(WRAPPER_TOP) $(foreach param,$(call wrapper_params,$*),-G"$(param)") \
+	  -f $(WRAPPER_F),$(LOGS)/$@.log)
+
 # Read the whole design the way synthesis does
 elab: | $(LOGS)
-	$(call run_jobs,$(call top_jobs,elab),$(LOGS)/elab.log)
+	$(call run_jobs,$(call top_jobs,elab) $(call wrapper_jobs,elab),$(LOGS)/elab.log)
 
 elab-%: | $(LOGS)
 	@echo "Elaboration check of $*"
 	@$(call job_log,$(call elab_check,$*,$(call build_list_of,$*),$(MACRO_SOURCES)),$(LOGS)/$@.log)
+
+elab-wrapper-%: | $(LOGS)
+	@echo "Elaboration check of $(WRAPPER_TOP), $* size"
+	@$(call job_log,$(call elab_check,$(WRAPPER_TOP),$(WRAPPER_F),,$(call wrapper_params,$*)), \
+	  $(LOGS)/$@.log)
 
 # Synthesize each top, then refuse latches and merged voted copies: top,
 # file list, name
