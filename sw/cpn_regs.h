@@ -14,6 +14,8 @@
 #define CPN_REG_STICKY_HI      0x01Cu
 #define CPN_REG_SEQ            0x020u
 #define CPN_REG_MBIST_BUSY     0x024u
+#define CPN_REG_WRAP_ERR_LO    0x028u
+#define CPN_REG_WRAP_ERR_HI    0x02Cu
 #define CPN_REG_IRQ_STATUS     0x030u
 #define CPN_REG_IRQ_ENABLE     0x034u
 #define CPN_REG_REPAIR_SEL     0x080u
@@ -95,6 +97,8 @@
 #define CPN_STATUS_MBX_OVERFLOW_MASK  0x00000020u
 #define CPN_STATUS_LBIST_RUN_SHIFT    6u
 #define CPN_STATUS_LBIST_RUN_MASK     0x00000040u
+#define CPN_STATUS_WRAPPER_ERROR_SHIFT 7u
+#define CPN_STATUS_WRAPPER_ERROR_MASK  0x00000080u
 
 #define CPN_BOOT_RUNNING 0u
 #define CPN_BOOT_CLEAN   1u
@@ -233,6 +237,20 @@
 #define CPN_CONFIG_COMPRESSED_MASK   0x00100000u
 #define CPN_CONFIG_INPUTS_LOG2_SHIFT 21u
 #define CPN_CONFIG_INPUTS_LOG2_MASK  0x00600000u
+
+/* CONFIG node record, second word (payload word 3 + 3j): wrapper instruction */
+#define CPN_CONFIG_INSTRUCTION_SHIFT 24u
+#define CPN_CONFIG_INSTRUCTION_MASK  0x0F000000u
+
+/* Wrapper instructions; opcodes 8 to 15 are refused in a CONFIG */
+#define CPN_WIR_WS_BYPASS  0x0u
+#define CPN_WIR_WS_PRELOAD 0x1u
+#define CPN_WIR_WS_EXTEST  0x2u
+#define CPN_WIR_WS_INTEST  0x3u
+#define CPN_WIR_WS_CLAMP   0x4u
+#define CPN_WIR_WS_SAFE    0x5u
+#define CPN_WIR_WP_EXTEST  0x6u
+#define CPN_WIR_WP_INTEST  0x7u
 
 /* Test compression: warm-up frames and injection stage of input i for d = 1 << log2 */
 #define CPN_COMPRESS_WARMUP_FRAMES(log2)   (32u >> (log2))

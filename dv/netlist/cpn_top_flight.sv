@@ -44,6 +44,14 @@ module cpn_top_flight
     output logic                                 scan_capture      [ CFG.num_nodes],
     output logic             [ CFG.channels-1:0] scan_ce           [ CFG.num_nodes],
     input  logic             [ CFG.channels-1:0] scan_out          [ CFG.num_nodes],
+    // Wrapper serial ports per core
+    output logic                                 wsi               [ CFG.num_nodes],
+    input  logic                                 wso               [ CFG.num_nodes],
+    output logic                                 wrstn             [ CFG.num_nodes],
+    output logic                                 select_wir        [ CFG.num_nodes],
+    output logic                                 shift_wr          [ CFG.num_nodes],
+    output logic                                 capture_wr        [ CFG.num_nodes],
+    output logic                                 update_wr         [ CFG.num_nodes],
     // Macro ports
     input  cpn_mem_req_t                         func_req          [CFG.num_macros],
     output logic             [MAX_MEM_WIDTH-1:0] func_rdata        [CFG.num_macros],
@@ -72,6 +80,13 @@ module cpn_top_flight
   logic [NODES-1:0] scan_capture_bits;
   logic [NODES*CHANNELS-1:0] scan_ce_bits;
   logic [NODES*CHANNELS-1:0] scan_out_bits;
+  logic [NODES-1:0] wsi_bits;
+  logic [NODES-1:0] wso_bits;
+  logic [NODES-1:0] wrstn_bits;
+  logic [NODES-1:0] select_wir_bits;
+  logic [NODES-1:0] shift_wr_bits;
+  logic [NODES-1:0] capture_wr_bits;
+  logic [NODES-1:0] update_wr_bits;
   logic [MACROS*REQ_W-1:0] func_req_bits;
   logic [MACROS*MAX_MEM_WIDTH-1:0] func_rdata_bits;
   logic [MACROS-1:0] bist_active_bits;
@@ -113,6 +128,13 @@ module cpn_top_flight
       .scan_capture(scan_capture_bits),
       .scan_ce(scan_ce_bits),
       .scan_out(scan_out_bits),
+      .wsi(wsi_bits),
+      .wso(wso_bits),
+      .wrstn(wrstn_bits),
+      .select_wir(select_wir_bits),
+      .shift_wr(shift_wr_bits),
+      .capture_wr(capture_wr_bits),
+      .update_wr(update_wr_bits),
       .func_req(func_req_bits),
       .func_rdata(func_rdata_bits),
       .bist_active(bist_active_bits),
@@ -135,6 +157,13 @@ module cpn_top_flight
     assign scan_capture[k] = scan_capture_bits[SLOT];
     assign scan_ce[k] = scan_ce_bits[SLOT*CHANNELS+:CHANNELS];
     assign scan_out_bits[SLOT*CHANNELS+:CHANNELS] = scan_out[k];
+    assign wsi[k] = wsi_bits[SLOT];
+    assign wso_bits[SLOT] = wso[k];
+    assign wrstn[k] = wrstn_bits[SLOT];
+    assign select_wir[k] = select_wir_bits[SLOT];
+    assign shift_wr[k] = shift_wr_bits[SLOT];
+    assign capture_wr[k] = capture_wr_bits[SLOT];
+    assign update_wr[k] = update_wr_bits[SLOT];
   end
 
   for (genvar m = 0; m < MACROS; m++) begin : g_macro
@@ -154,11 +183,11 @@ module cpn_top_flight
     assign raw_controls[2*m+:2] = raw_req_bits[m*RAW_REQ_W+RAW_REQ_W-2+:2];
   end
 
-  localparam int unsigned FABRIC_CONTROL_W = 4 + 1 + 2 * NODES + NODES * CHANNELS + MACROS
+  localparam int unsigned FABRIC_CONTROL_W = 4 + 1 + 8 * NODES + NODES * CHANNELS + MACROS
     + 2 * MACROS + MACROS * REPAIR_W + 4;
 
   cpn_known_check #(
-      .NAME("cpn_top_flight fabric controls"),
+      .NAME ("cpn_top_flight fabric controls"),
       .WIDTH(FABRIC_CONTROL_W)
   ) u_known_fabric (
       .clk(clk),
@@ -172,6 +201,12 @@ module cpn_top_flight
         scan_shift_bits,
         scan_capture_bits,
         scan_ce_bits,
+        wsi_bits,
+        wrstn_bits,
+        select_wir_bits,
+        shift_wr_bits,
+        capture_wr_bits,
+        update_wr_bits,
         bist_active_bits,
         raw_controls,
         repair_word_bits,
@@ -183,6 +218,6 @@ module cpn_top_flight
   );
 
   // Voted copies under their RTL names, for the upset tests
-`include "voted_mirror.svh"
+  `include "voted_mirror.svh"
 
 endmodule

@@ -34,6 +34,7 @@ module cpn_dispatch
     input  logic                          net_drained,
     input  logic                          net_lbist_run,
     input  logic                          lbist_refuse,
+    input  logic                          config_refuse,
     input  logic          [MAX_NODES-1:0] sticky_fail,
     output logic                          sticky_clear,
     // Logic BIST result read
@@ -102,6 +103,9 @@ module cpn_dispatch
   logic                            event_due;
   logic                            is_lbist;
   logic                            lbist_refused;
+  logic                            is_config;
+  logic                            config_refused;
+  logic                            root_refused;
   logic                            lbist_first_ok;
   logic                            owner_ok;
   logic                            owner_switch;
@@ -174,21 +178,24 @@ module cpn_dispatch
   assign control_read = control_bits[CONTROL_READ_BIT];
   assign control_refused = run_seen && (control_clear || control_read);
 
-  // An LBIST that reached the root is refused there when its records break a rule
+  // An LBIST or CONFIG that reached the root is refused there when its records break a rule
   assign is_lbist = in_beat.desc.ptype == PKT_LBIST;
+  assign is_config = in_beat.desc.ptype == PKT_CONFIG;
   assign lbist_refused = route == ROUTE_NET && is_lbist && lbist_refuse;
+  assign config_refused = route == ROUTE_NET && is_config && config_refuse;
+  assign root_refused = lbist_refused || config_refused;
 
   // Decide which beats move and whether the last one sends an event. The last
-  // beat of an LBIST always waits for a free slot, so its offer to the root
-  // never depends on the root's answer.
+  // beat of an LBIST or CONFIG always waits for a free slot, so its offer to
+  // the root never depends on the root's answer.
   always_comb begin
     needs_slot = 1'b0;
     event_due  = 1'b0;
     if (in_beat.eop) begin
       case (route)
         ROUTE_NET: begin
-          needs_slot = in_beat.desc.ack_req || is_lbist;
-          event_due  = in_beat.desc.ack_req || lbist_refused;
+          needs_slot = in_beat.desc.ack_req || is_lbist || is_config;
+          event_due  = in_beat.desc.ack_req || root_refused;
         end
         ROUTE_CONTROL: begin
           needs_slot = in_beat.desc.ack_req || control_refused;
@@ -249,7 +256,7 @@ module cpn_dispatch
   always_comb begin
     event_req = '0;
     event_req.evt.desc = in_beat.desc;
-    if (route == ROUTE_REFUSE || lbist_refused || route == ROUTE_CONTROL && control_refused) begin
+    if (route == ROUTE_REFUSE || root_refused || route == ROUTE_CONTROL && control_refused) begin
       event_req.evt.error = 1'b1;
       event_req.evt.cause = CAUSE_REFUSED;
       event_req.evt.busy = run_seen;
@@ -341,7 +348,7 @@ module cpn_dispatch
   end
 
   // Pulse the refusal count at the last beat of a refused packet
-  assign refused = take_eop && (route == ROUTE_REFUSE || lbist_refused ||
+  assign refused = take_eop && (route == ROUTE_REFUSE || root_refused ||
       route == ROUTE_CONTROL && control_refused || route == ROUTE_MBIST && !mbist_length_ok);
 
   // verilator lint_off UNUSEDPARAM
@@ -377,7 +384,10 @@ module cpn_dispatch
   assert property (@(posedge clk) disable iff (!rst_n) lbist_read_valid |-> !sticky_clear)
   else $error("cpn_dispatch: result read together with the sticky-fail clear");
   assert property (@(posedge clk) disable iff (!rst_n)
-      net_valid && route == ROUTE_NET && in_beat.eop && is_lbist |-> slot_free)
-  else $error("cpn_dispatch: last LBIST beat offered without a free request slot");
+      net_valid && route == ROUTE_NET && in_beat.eop && (is_lbist || is_config) |-> slot_free)
+  else $error("cpn_dispatch: last LBIST or CONFIG beat offered without a free request slot");
+  assert property (@(posedge clk) disable iff (!rst_n) refused && is_config && route == ROUTE_NET
+      |-> event_push && event_req.evt.cause == CAUSE_REFUSED)
+  else $error("cpn_dispatch: CONFIG refused by the root without ERROR REFUSED");
 
 endmodule

@@ -14,6 +14,7 @@ module cpn_lbist_root
     input  cpn_pkt_beat_t                      pkt,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [CFG.num_nodes-1:0] node_active,
+    input  logic           [CFG.num_nodes-1:0] node_serial,
     input  logic                               abort_pattern,
     // Chain words for the root's queue, and the run command behind them
     output logic                               push,
@@ -136,8 +137,9 @@ module cpn_lbist_root
 
   // Check the map in two stages after its last word. A packet has at least
   // six words, so its last one is offered two cycles after the map at the
-  // earliest and the refusal is ready by then.
-  assign allowed = MAX_NODES'(node_active);
+  // earliest and the refusal is ready by then. A host under a serial
+  // instruction has no channel for the run.
+  assign allowed = MAX_NODES'(node_active) & ~MAX_NODES'(node_serial);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,6 +265,9 @@ module cpn_lbist_root
   else $error("cpn_lbist_root: START still pending after an abort");
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> net_lbist_run && !busy_any)
   else $error("cpn_lbist_root: run handed over with a host busy");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_take && !lbist_refuse |-> (done_map & MAX_NODES'(node_serial)) == '0)
+  else $error("cpn_lbist_root: run accepted for a host under a serial instruction");
   assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready |=> done_valid)
   else $error("cpn_lbist_root: run handover dropped while stalled");
   // verilator lint_on SYNCASYNCNET

@@ -23,6 +23,7 @@ module cpn_net_root
     input  logic                          lbist_reading,
     output logic                          net_lbist_run,
     output logic                          lbist_refuse,
+    output logic                          config_refuse,
     output logic                          done_valid,
     input  logic                          done_ready,
     output logic          [MAX_NODES-1:0] done_map
@@ -46,6 +47,8 @@ module cpn_net_root
   localparam int unsigned DRAIN_CYCLES = N + NET_LOG_LATENCY + 2;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam logic [1:0] SETTLE_CYCLES = 2'd3;
+  localparam int unsigned GAP_W = $clog2(CAPTURE_MAX + CAPTURE_MARGIN + N);
+  localparam logic [GAP_W-1:0] TEST_GAP = GAP_W'(N - 1);
 
   typedef enum logic [2:0] {
     OP_DATA   = 3'd0,
@@ -60,8 +63,10 @@ module cpn_net_root
     logic [NET_PAYLOAD_W-1:0] payload;
   } op_t;
 
-  // Pattern geometry in force at the output
+  // Pattern geometry in force at the output. With test_gap set the gap after
+  // a capture marker grows by N - 1 for the delayed windows of wrapped hosts.
   typedef struct packed {
+    logic               test_gap;
     logic [FRAME_W-1:0] frame_bits;
     logic [FRAME_W-1:0] frame_less_bus;
     logic [SHIFT_W-1:0] frames_minus1;
@@ -69,18 +74,22 @@ module cpn_net_root
   } geometry_t;
 
   typedef struct packed {
+    logic      cancel;
+    logic      wir_change;
     logic      clear_others;
     geometry_t geometry;
   } end_op_t;
 
   // Per-node table ahead of the chain, as the nodes will hold it
   typedef struct packed {
-    logic              any_active;
-    logic [N-1:0]      active;
-    logic [N-1:0][3:0] capture_minus1;
+    logic [N-1:0][WIR_W-1:0] instruction;
+    logic                    any_active;
+    logic [N-1:0]            active;
+    logic [N-1:0][3:0]       capture_minus1;
   } node_table_t;
 
   localparam geometry_t GEOMETRY_RESET = '{
+      test_gap: 1'b0,
       frame_bits: FRAME_W'(B),
       frame_less_bus: '0,
       frames_minus1: '0,
@@ -103,6 +112,15 @@ module cpn_net_root
   logic            [         WORD_W-1:0] record_word1;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  record_done;
+  logic                                  record_check;
+  logic                                  record_bad;
+  logic            [          WIR_W-1:0] record_opcode;
+  logic                                  opcode_unlisted;
+  logic                                  test_short;
+  logic                                  serial_wide;
+  logic                                  refuse_held;
+  logic                                  config_take;
+  logic                                  config_accept;
   cpn_net_config_t                       record;
   logic            [        SHIFT_W-1:0] pend_frames_minus1;
   logic            [        FRAME_W-1:0] pend_frame_bits;
@@ -111,6 +129,17 @@ module cpn_net_root
   logic            [              N-1:0] named;
   logic            [              N-1:0] shadow_active;
   logic            [                3:0] shadow_capture        [     N];
+  logic            [          WIR_W-1:0] shadow_instruction    [     N];
+  logic            [          WIR_W-1:0] node_instruction      [     N];
+  logic            [          WIR_W-1:0] new_instruction       [     N];
+  logic            [              N-1:0] node_serial;
+  logic            [              N-1:0] instruction_diff;
+  logic            [         GROUPS-1:0] group_test;
+  logic            [         GROUPS-1:0] group_diff;
+  logic                                  settle_cancel;
+  logic                                  settle_test_gap;
+  logic                                  settle_wir_change;
+  logic                                  cancel_pending;
   logic            [              N-1:0] node_active;
   logic            [                3:0] node_capture          [     N];
   node_table_t                           node_table;
@@ -171,7 +200,7 @@ module cpn_net_root
   logic            [        SHIFT_W-1:0] frames_left;
   logic                                  in_pattern;
   logic            [      PATTERN_W-1:0] pattern;
-  logic            [                4:0] gap_left;
+  logic            [          GAP_W-1:0] gap_left;
   logic                                  marker_pending;
   logic            [        DRAIN_W-1:0] drain_left;
   logic                                  frame_end;
@@ -257,8 +286,39 @@ module cpn_net_root
     record.cfg.capture_minus1 = record_word1[19:16];
     record.cfg.compressed = record_word1[20];
     record.cfg.inputs_log2 = record_word1[22:21];
+    record.cfg.instruction = record_word1[27:24];
     record.cfg.capture_ce_mask = pkt.data;
   end
+
+  // Check each record on its second word, which holds the instruction. The
+  // flag covers complete records only, and a refusal is known by the last word.
+  assign record_check = config_beat && (config_words >= LEN_W'(2)) && (record_phase == 2'd1);
+  assign record_opcode = pkt.data[27:24];
+  assign opcode_unlisted = !cpn_wir_listed(record_opcode);
+  assign test_short = cpn_wir_test(record_opcode) && (pkt.data[19:16] == 4'd0);
+  assign serial_wide = cpn_wir_serial(
+      record_opcode
+  ) && ((record_word0[14:10] != 5'd0) || pkt.data[20]);
+  assign record_bad = opcode_unlisted || test_short || serial_wide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_refuse <= 1'b0;
+      refuse_held   <= 1'b0;
+    end else if (config_eop) begin
+      config_refuse <= 1'b0;
+      refuse_held   <= 1'b0;
+    end else if (record_check) begin
+      config_refuse <= refuse_held || record_bad;
+    end else if (record_done) begin
+      refuse_held <= config_refuse;
+    end
+  end
+
+  // A CONFIG of two words or more ends with an end marker, and changes the
+  // table only when accepted
+  assign config_take = config_eop && (config_total >= LEN_W'(2));
+  assign config_accept = config_take && !config_refuse;
 
   // Track the active set and capture windows ahead of the chain
   assign clear_now = (config_words == LEN_W'(0)) ? pkt.data[31] : pend_clear;
@@ -266,14 +326,17 @@ module cpn_net_root
   always_comb begin
     for (int n = 0; n < N; n++) begin
       if (record_done && record.node == NODE_W'(n)) begin
-        new_active[n]  = record.cfg.active;
+        new_active[n] = record.cfg.active;
         new_capture[n] = record.cfg.capture_minus1;
+        new_instruction[n] = record.cfg.instruction;
       end else if (named[n]) begin
-        new_active[n]  = shadow_active[n];
+        new_active[n] = shadow_active[n];
         new_capture[n] = shadow_capture[n];
+        new_instruction[n] = shadow_instruction[n];
       end else begin
-        new_active[n]  = clear_now ? 1'b0 : node_active[n];
+        new_active[n] = clear_now ? 1'b0 : node_active[n];
         new_capture[n] = node_capture[n];
+        new_instruction[n] = node_instruction[n];
       end
     end
   end
@@ -282,7 +345,10 @@ module cpn_net_root
     if (!rst_n) begin
       named <= '0;
       shadow_active <= '0;
-      for (int n = 0; n < N; n++) shadow_capture[n] <= '0;
+      for (int n = 0; n < N; n++) begin
+        shadow_capture[n] <= '0;
+        shadow_instruction[n] <= '0;
+      end
     end else if (config_eop) begin
       named <= '0;
     end else if (record_done) begin
@@ -291,6 +357,7 @@ module cpn_net_root
           named[n] <= 1'b1;
           shadow_active[n] <= record.cfg.active;
           shadow_capture[n] <= record.cfg.capture_minus1;
+          shadow_instruction[n] <= record.cfg.instruction;
         end
       end
     end
@@ -298,12 +365,15 @@ module cpn_net_root
 
   // Hold the table in force in a voted register, since it sets the quiet
   // gap and the STREAM refusal
-  assign table_write = config_eop && (config_total >= LEN_W'(2));
+  assign table_write = config_accept;
 
   always_comb begin
     table_next.any_active = |new_active;
     table_next.active = new_active;
-    for (int n = 0; n < N; n++) table_next.capture_minus1[n] = new_capture[n];
+    for (int n = 0; n < N; n++) begin
+      table_next.capture_minus1[n] = new_capture[n];
+      table_next.instruction[n] = new_instruction[n];
+    end
   end
 
   cpn_tmr_reg #(
@@ -322,13 +392,28 @@ module cpn_net_root
   assign net_any_active = node_table.any_active;
 
   always_comb begin
-    for (int n = 0; n < N; n++) node_capture[n] = node_table.capture_minus1[n];
+    for (int n = 0; n < N; n++) begin
+      node_capture[n] = node_table.capture_minus1[n];
+      node_instruction[n] = node_table.instruction[n];
+      node_serial[n] = cpn_wir_serial(node_table.instruction[n]);
+    end
+  end
+
+  // Mark the nodes whose instruction an accepted CONFIG changes, whether
+  // active or not
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) instruction_diff <= '0;
+    else if (config_take) begin
+      for (int n = 0; n < N; n++) begin
+        instruction_diff[n] <= !config_refuse && (new_instruction[n] != node_instruction[n]);
+      end
+    end
   end
 
   // Settle the new geometry over three cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) settle <= '0;
-    else if (table_write) settle <= SETTLE_CYCLES;
+    else if (config_take) settle <= SETTLE_CYCLES;
     else if (settle == 2'd1) settle <= op_ready ? 2'd0 : 2'd1;
     else if (settle != '0) settle <= settle - 2'd1;
   end
@@ -349,7 +434,7 @@ module cpn_net_root
       last_word <= '0;
       all_windows <= '0;
       for (int g = 0; g < GROUPS; g++) group_windows[g] <= '0;
-    end else begin
+    end else if (!settle_cancel) begin
       if (settle == 2'd3) begin
         settle_frame_bits <= frame_bits_eff;
         settle_frames <= FRAMES_W'(pend_frames_minus1) + FRAMES_W'(1);
@@ -382,6 +467,41 @@ module cpn_net_root
         last_word <= PATTERN_WORDS_W'((PRODUCT_W'(product_low) +
             (PRODUCT_W'(product_mid) << FRAME_LOW_W) +
             (PRODUCT_W'(product_high) << FRAME_HIGH_LSB) - PRODUCT_W'(1)) >> 5);
+      end
+    end
+  end
+
+  // Find over the settle cycles whether an instruction changed and whether a
+  // pattern runs a host under a test instruction. A refused CONFIG keeps
+  // every staged value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_cancel <= 1'b0;
+      group_test <= '0;
+      group_diff <= '0;
+      settle_test_gap <= 1'b0;
+      settle_wir_change <= 1'b0;
+    end else begin
+      if (config_take) settle_cancel <= config_refuse;
+      if (settle == 2'd3) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          logic test;
+          logic diff;
+          test = 1'b0;
+          diff = 1'b0;
+          for (int i = 0; i < 8; i++) begin
+            if (g * 8 + i < N) begin
+              test = test || (node_active[g*8+i] && cpn_wir_test(node_instruction[g*8+i]));
+              diff = diff || instruction_diff[g*8+i];
+            end
+          end
+          group_test[g] <= test;
+          group_diff[g] <= diff;
+        end
+      end
+      if (settle == 2'd2) begin
+        settle_test_gap   <= |group_test;
+        settle_wir_change <= |group_diff;
       end
     end
   end
@@ -419,6 +539,7 @@ module cpn_net_root
       .take         (lbist_beat),
       .pkt          (pkt),
       .node_active  (node_active),
+      .node_serial  (node_serial),
       .abort_pattern(abort_pattern),
       .push         (lbist_push),
       .push_word    (lbist_word),
@@ -439,8 +560,11 @@ module cpn_net_root
 
   // Queue operations for the chain. The entry is chosen from the packet
   // type alone and the push from the handshake, to keep the input short.
+  assign end_op.cancel = settle_cancel;
+  assign end_op.wir_change = settle_wir_change;
   assign end_op.clear_others = pend_clear;
   assign end_op.geometry = '{
+          test_gap: settle_test_gap,
           frame_bits: settle_frame_bits,
           frame_less_bus: settle_frame_less_bus,
           frames_minus1: pend_frames_minus1,
@@ -484,7 +608,7 @@ module cpn_net_root
 
   // Geometry of the running pattern
   assign op_end = end_op_t'(op.payload[$bits(end_op_t)-1:0]);
-  assign geometry_write = op_valid && op_pop && (op.kind == OP_END);
+  assign geometry_write = op_valid && op_pop && (op.kind == OP_END) && !op_end.cancel;
 
   cpn_tmr_reg #(
       .T          (geometry_t),
@@ -522,7 +646,8 @@ module cpn_net_root
     if (B < WORD_W) data_out.data = data_out.data & WORD_W'((64'd1 << B) - 1);
     end_marker = '0;
     end_marker.last = 1'b1;
-    end_marker.clear_others = op_end.clear_others;
+    end_marker.clear_others = op_end.clear_others && !op_end.cancel;
+    end_marker.cancel = op_end.cancel;
     marker = '{pattern_abort: abort_send || lbist_abort_send, pattern: pattern};
   end
 
@@ -585,9 +710,9 @@ module cpn_net_root
     end else if (marker_pending) begin
       marker_pending <= 1'b0;
       pattern <= pattern + PATTERN_W'(1);
-      gap_left <= geometry.gap;
+      gap_left <= GAP_W'(geometry.gap) + (geometry.test_gap ? TEST_GAP : '0);
     end else if (gap_left != '0) begin
-      gap_left <= gap_left - 5'd1;
+      gap_left <= gap_left - GAP_W'(1);
     end else if (abort_send) begin
       // Restart at frame zero, and hold the chain for the margin so that the
       // dropped pattern's last compares are logged before the next first word
@@ -595,9 +720,9 @@ module cpn_net_root
       subword <= '0;
       frame_pos <= '0;
       frames_left <= geometry.frames_minus1;
-      gap_left <= 5'(CAPTURE_MARGIN);
+      gap_left <= GAP_W'(CAPTURE_MARGIN);
     end else if (lbist_abort_send) begin
-      gap_left <= 5'(CAPTURE_MARGIN);
+      gap_left <= GAP_W'(CAPTURE_MARGIN);
     end else if (bus_next.kind == NET_DATA) begin
       in_pattern <= !pattern_end;
       marker_pending <= pattern_end;
@@ -611,7 +736,9 @@ module cpn_net_root
         if (frame_end) frames_left <= frames_left - SHIFT_W'(1);
       end
     end else if (geometry_write) begin
+      // Keep every word away from the hosts while they load their WIRs
       frames_left <= op_end.geometry.frames_minus1;
+      if (op_end.wir_change) gap_left <= GAP_W'(WIR_GAP);
     end
   end
 
@@ -625,6 +752,13 @@ module cpn_net_root
   end
 
   assign bus_out = '{kind: kind_q, payload: payload_q};
+
+  // Follow a refused CONFIG until its cancel marker has left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cancel_pending <= 1'b0;
+    else if (config_take && config_refuse) cancel_pending <= 1'b1;
+    else if (op_valid && op_pop && op.kind == OP_END && op_end.cancel) cancel_pending <= 1'b0;
+  end
 
   // Report the chain drained once the last word has been logged
   always_ff @(posedge clk or negedge rst_n) begin
@@ -678,5 +812,34 @@ module cpn_net_root
   assert property (@(posedge clk) disable iff (!rst_n) lbist_start_send || lbist_abort_send
       |-> net_lbist_run)
   else $error("cpn_net_root: run marker outside a run");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bus_next.kind == NET_CONFIG && op.kind == OP_END && op_end.wir_change
+      |=> (bus_next.kind == NET_IDLE) [* WIR_GAP])
+  else $error("cpn_net_root: word sent inside the WIR gap");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bus_next.kind == NET_MARKER && !marker.pattern_abort && geometry.test_gap
+      |=> (bus_next.kind == NET_IDLE) [* (N + CAPTURE_MARGIN + 1)])
+  else $error("cpn_net_root: pattern under a test instruction without its grown gap");
+  assert property (@(posedge clk) disable iff (!rst_n) config_take && config_refuse
+      |=> node_table == $past(
+      node_table
+  ))
+  else $error("cpn_net_root: refused CONFIG changed the node table");
+  assert property (@(posedge clk) disable iff (!rst_n) settle != '0 && settle_cancel |=> $stable(
+      last_word
+  ) && $stable(
+      all_windows
+  ))
+  else $error("cpn_net_root: refused CONFIG changed the pattern size or gap");
+  assert property (@(posedge clk) disable iff (!rst_n) geometry_write |-> !op_end.cancel)
+  else $error("cpn_net_root: cancel marker wrote the geometry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bus_next.kind == NET_CONFIG && op.kind == OP_END && op_end.cancel |-> cancel_pending)
+  else $error("cpn_net_root: cancel marker without a refused CONFIG");
+  assert property (@(posedge clk) disable iff (!rst_n) op_end.cancel && op.kind == OP_END
+      |-> !op_end.wir_change)
+  else $error("cpn_net_root: refused CONFIG starts a WIR gap");
+  assert property (@(posedge clk) disable iff (!rst_n) config_take |-> settle == '0)
+  else $error("cpn_net_root: CONFIG ended while the previous one settles");
 
 endmodule

@@ -16,8 +16,10 @@ module cpn_scan_net
     output logic                              net_drained,
     output logic                              net_lbist_run,
     output logic                              lbist_refuse,
+    output logic                              config_refuse,
     input  logic                              sticky_clear,
     output logic           [   MAX_NODES-1:0] sticky_fail,
+    output logic           [   MAX_NODES-1:0] wrapper_error,
     input  cpn_dest_e                         log_route,
     output logic                              log_valid,
     input  logic                              log_ready,
@@ -29,21 +31,30 @@ module cpn_scan_net
     output logic                              scan_shift      [CFG.num_nodes],
     output logic                              scan_capture    [CFG.num_nodes],
     output logic           [MAX_CHANNELS-1:0] scan_ce         [CFG.num_nodes],
-    input  logic           [MAX_CHANNELS-1:0] scan_out        [CFG.num_nodes]
+    input  logic           [MAX_CHANNELS-1:0] scan_out        [CFG.num_nodes],
+    output logic                              wsi             [CFG.num_nodes],
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                              wso             [CFG.num_nodes],
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                              select_wir      [CFG.num_nodes],
+    output logic                              shift_wr        [CFG.num_nodes],
+    output logic                              capture_wr      [CFG.num_nodes],
+    output logic                              update_wr       [CFG.num_nodes]
 );
 
   localparam int unsigned N = CFG.num_nodes;
 
-  cpn_net_bus_t                       chain            [N+1];
-  cpn_node_cfg_t                      node_cfg         [  N];
-  logic                               cfg_disagree     [  N];
-  cpn_log_req_t                       log_req          [  N];
-  logic          [   WORD_W-1:0]      log_word         [  N];
-  logic          [          1:0][4:0] log_count        [  N];
+  cpn_net_bus_t                       chain              [N+1];
+  cpn_node_cfg_t                      node_cfg           [  N];
+  logic                               cfg_disagree       [  N];
+  cpn_log_req_t                       log_req            [  N];
+  logic          [   WORD_W-1:0]      log_word           [  N];
+  logic          [          1:0][4:0] log_count          [  N];
   logic          [PATTERN_W-1:0]      logs_done;
   logic                               clear_q;
   logic          [        N-1:0]      host_fail;
-  logic                               host_busy        [  N];
+  logic          [        N-1:0]      host_wrapper_error;
+  logic                               host_busy          [  N];
   logic                               busy_any;
   logic                               lbist_reading;
   logic                               lbist_done_valid;
@@ -68,6 +79,7 @@ module cpn_scan_net
       .lbist_reading (lbist_reading),
       .net_lbist_run (net_lbist_run),
       .lbist_refuse  (lbist_refuse),
+      .config_refuse (config_refuse),
       .done_valid    (lbist_done_valid),
       .done_ready    (lbist_done_ready),
       .done_map      (lbist_done_map)
@@ -122,7 +134,18 @@ module cpn_scan_net
     );
   end
 
-  assign sticky_fail = MAX_NODES'(host_fail);
+  // Hold the wrapper serial ports idle
+  for (genvar k = 0; k < N; k++) begin : g_wsp
+    assign wsi[k] = 1'b0;
+    assign select_wir[k] = 1'b0;
+    assign shift_wr[k] = 1'b0;
+    assign capture_wr[k] = 1'b0;
+    assign update_wr[k] = 1'b0;
+    assign host_wrapper_error[k] = 1'b0;
+  end
+
+  assign sticky_fail   = MAX_NODES'(host_fail);
+  assign wrapper_error = MAX_NODES'(host_wrapper_error);
 
   cpn_resp_merger #(
       .CFG(CFG)

@@ -26,6 +26,7 @@ module cpn_regs
     input  logic                           net_lbist_run,
     input  logic         [MAX_ENGINES-1:0] mbist_busy,
     input  logic         [  MAX_NODES-1:0] sticky_fail,
+    input  logic         [  MAX_NODES-1:0] wrapper_error,
     input  logic         [      SEQ_W-1:0] expected_seq_port,
     input  logic         [      SEQ_W-1:0] expected_seq_mbx,
     // Codes without a cause are never pulsed
@@ -83,6 +84,8 @@ module cpn_regs
   localparam offset_t REG_STICKY_HI = 'h07;
   localparam offset_t REG_SEQ = 'h08;
   localparam offset_t REG_MBIST_BUSY = 'h09;
+  localparam offset_t REG_WRAP_ERR_LO = 'h0A;
+  localparam offset_t REG_WRAP_ERR_HI = 'h0B;
   localparam offset_t REG_IRQ_STATUS = 'h0C;
   localparam offset_t REG_IRQ_ENABLE = 'h0D;
   localparam offset_t REG_ERR_BASE = 'h10;
@@ -502,7 +505,14 @@ module cpn_regs
   // ---------------------------------------------------------------------------
 
   assign status_word = {
-    25'd0, net_lbist_run, overflow_q, |mbist_busy, net_drained, boot_status, repair_ready
+    24'd0,
+    |wrapper_error,
+    net_lbist_run,
+    overflow_q,
+    |mbist_busy,
+    net_drained,
+    boot_status,
+    repair_ready
   };
 
   logic [WORD_W-1:0] read_data;
@@ -528,6 +538,8 @@ module cpn_regs
       REG_STICKY_HI: read_data = sticky_fail[63:32];
       REG_SEQ: read_data = {expected_seq_mbx, expected_seq_port};
       REG_MBIST_BUSY: read_data[MAX_ENGINES-1:0] = mbist_busy;
+      REG_WRAP_ERR_LO: read_data = wrapper_error[31:0];
+      REG_WRAP_ERR_HI: read_data = wrapper_error[63:32];
       REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
       REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
       REG_REPAIR_SEL: read_data[MACRO_W-1:0] = repair_macro;

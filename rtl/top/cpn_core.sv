@@ -34,6 +34,14 @@ module cpn_core
     output logic                                 scan_capture      [ CFG.num_nodes],
     output logic             [ CFG.channels-1:0] scan_ce           [ CFG.num_nodes],
     input  logic             [ CFG.channels-1:0] scan_out          [ CFG.num_nodes],
+    // Wrapper serial ports per core
+    output logic                                 wsi               [ CFG.num_nodes],
+    input  logic                                 wso               [ CFG.num_nodes],
+    output logic                                 wrstn             [ CFG.num_nodes],
+    output logic                                 select_wir        [ CFG.num_nodes],
+    output logic                                 shift_wr          [ CFG.num_nodes],
+    output logic                                 capture_wr        [ CFG.num_nodes],
+    output logic                                 update_wr         [ CFG.num_nodes],
     // Macro ports
     input  cpn_mem_req_t                         func_req          [CFG.num_macros],
     output logic             [MAX_MEM_WIDTH-1:0] func_rdata        [CFG.num_macros],
@@ -119,6 +127,8 @@ module cpn_core
   cpn_dest_e                         lbist_read_dest;
   logic                              sticky_clear;
   logic           [   MAX_NODES-1:0] sticky_fail;
+  logic           [   MAX_NODES-1:0] wrapper_error;
+  logic                              config_refuse;
 
   // Events and responses
   logic                              framer_evt_valid;
@@ -225,6 +235,7 @@ module cpn_core
       .net_lbist_run(net_lbist_run),
       .mbist_busy(mbist_busy),
       .sticky_fail(sticky_fail),
+      .wrapper_error(wrapper_error),
       .expected_seq_port(expected_port),
       .expected_seq_mbx(expected_mailbox),
       .err_pulse(err_pulse),
@@ -345,6 +356,7 @@ module cpn_core
       .net_drained(net_drained),
       .net_lbist_run(net_lbist_run),
       .lbist_refuse(lbist_refuse),
+      .config_refuse(config_refuse),
       .sticky_fail(sticky_fail),
       .sticky_clear(sticky_clear),
       .lbist_read_valid(lbist_read_valid),
@@ -431,8 +443,10 @@ module cpn_core
       .net_drained(net_drained),
       .net_lbist_run(net_lbist_run),
       .lbist_refuse(lbist_refuse),
+      .config_refuse(config_refuse),
       .sticky_clear(sticky_clear),
       .sticky_fail(sticky_fail),
+      .wrapper_error(wrapper_error),
       .log_route(ctrl_route),
       .log_valid(resp_valid[RESP_LOG]),
       .log_ready(resp_ready[RESP_LOG]),
@@ -444,7 +458,13 @@ module cpn_core
       .scan_shift(scan_shift),
       .scan_capture(scan_capture),
       .scan_ce(net_scan_ce),
-      .scan_out(net_scan_out)
+      .scan_out(net_scan_out),
+      .wsi(wsi),
+      .wso(wso),
+      .select_wir(select_wir),
+      .shift_wr(shift_wr),
+      .capture_wr(capture_wr),
+      .update_wr(update_wr)
   );
 
   // Trim scan ports to the configured channel count
@@ -452,6 +472,11 @@ module cpn_core
     assign scan_in[node] = net_scan_in[node][CFG.channels-1:0];
     assign scan_ce[node] = net_scan_ce[node][CFG.channels-1:0];
     assign net_scan_out[node] = MAX_CHANNELS'(scan_out[node]);
+  end
+
+  // Give each wrapper the hosts' own reset net, with no flop that an upset could pulse
+  for (genvar node = 0; node < N; node++) begin : g_wrapper_reset
+    assign wrstn[node] = rst_n;
   end
 
   // Repair bus

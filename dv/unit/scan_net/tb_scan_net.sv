@@ -77,11 +77,13 @@ module tb_scan_net;
   logic                              net_drained;
   logic                              net_lbist_run;
   logic                              lbist_refuse;
+  logic                              config_refuse;
   logic                              lbist_read_valid = 1'b0;
   logic                              lbist_read_ready;
   cpn_dest_e                         lbist_read_dest = DEST_PORT;
   logic                              sticky_clear = 1'b0;
   logic           [   MAX_NODES-1:0] sticky_fail;
+  logic           [   MAX_NODES-1:0] wrapper_error;
   cpn_dest_e                         log_route = DEST_PORT;
   logic                              log_valid;
   logic                              log_ready = 1'b1;
@@ -91,8 +93,19 @@ module tb_scan_net;
   logic                              scan_capture                [NODES];
   logic           [MAX_CHANNELS-1:0] scan_ce                     [NODES];
   logic           [MAX_CHANNELS-1:0] scan_out                    [NODES];
+  logic                              wsi                         [NODES];
+  logic                              wso                         [NODES];
+  logic                              select_wir                  [NODES];
+  logic                              shift_wr                    [NODES];
+  logic                              capture_wr                  [NODES];
+  logic                              update_wr                   [NODES];
 
   always #5 clk = !clk;
+
+  // Cores without a wrapper tie their wrapper serial output low
+  for (genvar k = 0; k < NODES; k++) begin : g_wso
+    assign wso[k] = 1'b0;
+  end
 
   cpn_scan_net #(
       .CFG(CFG)
@@ -108,8 +121,10 @@ module tb_scan_net;
       .net_drained     (net_drained),
       .net_lbist_run   (net_lbist_run),
       .lbist_refuse    (lbist_refuse),
+      .config_refuse   (config_refuse),
       .sticky_clear    (sticky_clear),
       .sticky_fail     (sticky_fail),
+      .wrapper_error   (wrapper_error),
       .log_route       (log_route),
       .log_valid       (log_valid),
       .log_ready       (log_ready),
@@ -121,7 +136,13 @@ module tb_scan_net;
       .scan_shift      (scan_shift),
       .scan_capture    (scan_capture),
       .scan_ce         (scan_ce),
-      .scan_out        (scan_out)
+      .scan_out        (scan_out),
+      .wsi             (wsi),
+      .wso             (wso),
+      .select_wir      (select_wir),
+      .shift_wr        (shift_wr),
+      .capture_wr      (capture_wr),
+      .update_wr       (update_wr)
   );
 
   // Test state
@@ -1543,8 +1564,9 @@ module tb_scan_net;
       run = send_lbist(2, hosts, fails);
       run_to_quiet();
     end
-    $display("  lbist_start_behind_fail_logs: %0d START cycles checked, %0d with FAIL_LOG packets still due",
-             start_checks, starts_behind_logs);
+    $display(
+        "  lbist_start_behind_fail_logs: %0d START cycles checked, %0d with FAIL_LOG packets still due",
+        start_checks, starts_behind_logs);
     if (start_checks != 2) fail($sformatf("%0d of 2 START cycles checked", start_checks));
     if (starts_behind_logs != 2)
       fail($sformatf("%0d of 2 runs started behind a FAIL_LOG", starts_behind_logs));
