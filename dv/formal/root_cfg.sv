@@ -35,6 +35,7 @@ module root_cfg
   logic         net_drained;
   logic         net_lbist_run;
   logic         lbist_refuse;
+  logic         config_refuse;
   logic         done_valid;
   logic [MAX_NODES-1:0] done_map;
 
@@ -58,6 +59,7 @@ module root_cfg
       .lbist_reading(1'b0),
       .net_lbist_run(net_lbist_run),
       .lbist_refuse(lbist_refuse),
+      .config_refuse(config_refuse),
       .done_valid(done_valid),
       .done_ready(1'b1),
       .done_map(done_map)
@@ -78,16 +80,17 @@ module root_cfg
 
   // The voted values follow the writes alone, so the active flags, the
   // capture windows and the gap derived from them never see an upset
-  // Layouts of the Voted registers section: 5N + 1 and 47 bits, and after
-  // reset P = 1, F = B and the gap K
-  localparam int unsigned TABLE_W = 5 * CFG.num_nodes + 1;
-  localparam int unsigned GEOMETRY_W = 47;
+  // Layouts of the Voted registers section: 9N + 1 and 48 bits, and after
+  // reset P = 1, F = B, the gap K and every instruction WS_BYPASS
+  localparam int unsigned TABLE_W = 9 * CFG.num_nodes + 1;
+  localparam int unsigned ANY_ACTIVE_BIT = 5 * CFG.num_nodes;
+  localparam int unsigned GEOMETRY_W = 48;
 
   typedef logic [TABLE_W-1:0] table_t;
   typedef logic [GEOMETRY_W-1:0] geometry_t;
 
   localparam geometry_t GEOMETRY_RESET = {
-    13'(CFG.bus_width), 13'd0, 16'd0, 5'(CAPTURE_MARGIN)
+    1'b0, 13'(CFG.bus_width), 13'd0, 16'd0, 5'(CAPTURE_MARGIN)
   };
 
   table_t    table_expected;
@@ -114,7 +117,7 @@ module root_cfg
     if (started && rst_n) begin
       assert (u_root.node_table == table_expected);
       assert (u_root.geometry == geometry_expected);
-      assert (net_any_active == table_expected[TABLE_W-1]);
+      assert (net_any_active == table_expected[ANY_ACTIVE_BIT]);
       if (!table_upset_before) assert (!u_root.table_disagree);
       if (!geometry_upset_before) assert (!u_root.geometry_disagree);
     end

@@ -34,6 +34,7 @@ module root_lbist
   logic                 net_drained;
   logic                 net_lbist_run;
   logic                 lbist_refuse;
+  logic                 config_refuse;
   logic                 done_valid;
   logic [MAX_NODES-1:0] done_map;
 
@@ -55,6 +56,7 @@ module root_lbist
       .lbist_reading(lbist_reading),
       .net_lbist_run(net_lbist_run),
       .lbist_refuse(lbist_refuse),
+      .config_refuse(config_refuse),
       .done_valid(done_valid),
       .done_ready(done_ready),
       .done_map(done_map)

@@ -8,6 +8,7 @@ SCAN_NET_SOURCES := dv/tb/tb_prpg_pkg.sv rtl/common/cpn_pkg.sv rtl/common/cpn_fi
   rtl/net/cpn_scan_host.sv rtl/net/cpn_busy_tree.sv rtl/net/cpn_lbist_root.sv rtl/net/cpn_net_root.sv \
   rtl/net/cpn_resp_merger.sv rtl/net/cpn_scan_net.sv \
   dv/unit/scan_net/scan_model_pkg.sv dv/unit/scan_net/tb_scan_net.sv dv/tb/bind/cover_net.sv \
+  dv/tb/bind/cover_root_wrap.sv \
   dv/tb/bind/merger_order_props.sv
 
 # name: nodes bus channels depth seed
