@@ -133,6 +133,8 @@ module tb_scan_host;
   } run_outcome_t;
 
   bit     lbist_mode;
+  bit     serial_mode;
+  bit     test_mode;
   longint run_first;
   port_t  run_ports       [$];
   int     run_shifts;
@@ -253,8 +255,6 @@ module tb_scan_host;
   } wsp_plan_t;
 
   wsp_plan_t        wsp_plan        [longint];
-  bit               serial_mode;
-  bit               test_mode;
   bit        [ 3:0] tb_instruction;
   int               serial_capture;
   bit        [31:0] serial_mask;
