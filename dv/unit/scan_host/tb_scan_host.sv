@@ -135,6 +135,8 @@ module tb_scan_host;
   bit     lbist_mode;
   bit     serial_mode;
   bit     test_mode;
+  // A run's window is not shaped, so its configuration takes C as given
+  bit     run_cfg;
   longint run_first;
   port_t  run_ports       [$];
   int     run_shifts;
@@ -524,7 +526,7 @@ module tb_scan_host;
     if (cpn_wir_serial(tb_instruction)) begin
       c.capture_minus1 = 4'(serial_capture - 1);
       c.capture_ce_mask = serial_mask;
-    end else if (cpn_wir_test(tb_instruction)) begin
+    end else if (cpn_wir_test(tb_instruction) && !run_cfg) begin
       c.capture_minus1 = 4'(h.capture);
     end
     return c;
@@ -1141,7 +1143,9 @@ module tb_scan_host;
     string end_text = complete ? "last shift" : "abort marker";
     string verdict = complete ? (match ? "passed" : "failed") : "aborted";
     if (seed == 0) seed = 32'h1;
+    run_cfg = 1'b1;
     apply_cfg(node_cfg(h));
+    run_cfg = 1'b0;
     idle_cycles(2);
     full = predict_run(core.clone(), h, n, seed, misr_mask, -1, scratch);
     outcome = predict_run(core.clone(), h, n, seed, misr_mask, complete ? -1 : abort_at, run_ports);
@@ -1469,6 +1473,11 @@ module tb_scan_host;
                frame_bits, h.capture + 1);
       run_patterns(h, frames, frame_bits, 2, 80);
     end
+    // Logic BIST under WP_INTEST and WS_SAFE pulses no WSP signal
+    tb_instruction = WP_INTEST;
+    lbist_run(lbist_host(16), 2, 1'b1);
+    tb_instruction = WS_SAFE;
+    lbist_run(lbist_host(16), 1, 1'b0);
     tb_instruction = WS_CLAMP;
     run_patterns(random_host(16, 3 * CHANNELS + 8), 16, 3 * CHANNELS + 8, 1, 80);
     if (windows_seen == 0) fail("no window under a test instruction");
