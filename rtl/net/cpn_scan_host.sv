@@ -151,7 +151,6 @@ module cpn_scan_host
   // Capture window under a test instruction
   logic              [     DELAY_W-1:0] window_wait;
   logic                                 window_test;
-  logic                                 marker_test;
   logic                                 marker_due;
   logic                                 window_first;
   logic                                 update_next;
@@ -375,17 +374,18 @@ module cpn_scan_host
   );
 
   // Take a compressed shift from the decompressor
-  assign shift_bits  = a_compressed ? stream_bits : frame[MAX_CHANNELS-1:0];
+  assign shift_bits = a_compressed ? stream_bits : frame[MAX_CHANNELS-1:0];
 
   // Hold the capture marker of a test instruction for N - 1 - k cycles
   // before stage A, so that every such host opens its window together
-  assign marker_test = is_marker && cpn_wir_test(cfg.instruction);
-
   if (DELAY == 0) begin : g_no_delay
     assign marker_due  = is_marker;
     assign window_wait = '0;
   end else begin : g_delay
-    assign marker_due = (is_marker && !marker_test) || (window_wait == DELAY_W'(1));
+    logic marker_test;
+
+    assign marker_test = is_marker && cpn_wir_test(cfg.instruction);
+    assign marker_due  = (is_marker && !marker_test) || (window_wait == DELAY_W'(1));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) window_wait <= '0;
