@@ -176,3 +176,44 @@ bind cpn_scan_host cpn_scan_host_props #(
     .CHANNELS(CFG.channels),
     .DELAY   (CFG.num_nodes - 1 - INDEX)
 ) u_scan_host_props (.*);
+
+// Windows of the hosts under a test instruction, across the network
+module cpn_scan_net_wsp_props
+  import cpn_pkg::*;
+#(
+    parameter int unsigned N = 1
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input cpn_node_cfg_t node_cfg  [N],
+    input logic          select_wir[N],
+    input logic          update_wr [N]
+);
+
+  logic [N-1:0] test_hosts;
+  logic [N-1:0] updates;
+
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      test_hosts[k] = node_cfg[k].active && cpn_wir_test(node_cfg[k].instruction);
+      updates[k] = update_wr[k] && !select_wir[k];
+    end
+  end
+
+  // Every active host under a test instruction updates in the same cycle
+  wsp_windows_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) (updates & test_hosts) != '0 |->
+      updates == test_hosts)
+  else $error("cpn_scan_net: hosts under a test instruction update in different cycles");
+
+endmodule
+
+bind cpn_scan_net cpn_scan_net_wsp_props #(
+    .N(CFG.num_nodes)
+) u_scan_net_wsp_props (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .node_cfg  (node_cfg),
+    .select_wir(select_wir),
+    .update_wr (update_wr)
+);
