@@ -217,6 +217,7 @@ module scan_wsp_host
   always_comb begin
     if (rst_n) begin
       assert (!(shift_wr && (in_window || scan_capture)));
+      assert (!(scan_shift && (capture_wr || update_wr)));
       assert (update_wr == expect_update);
       assert (capture_wr == expect_capture);
       assert (select_wir == load_select_due);

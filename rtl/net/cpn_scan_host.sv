@@ -651,6 +651,8 @@ module cpn_scan_host
   // Wrapper serial port
   assert property (@(posedge clk) disable iff (!rst_n) !(shift_wr && capture_left != '0))
   else $error("cpn_scan_host %0d: shift_wr inside the capture window", INDEX);
+  assert property (@(posedge clk) disable iff (!rst_n) !(scan_shift && (capture_wr || update_wr)))
+  else $error("cpn_scan_host %0d: WPP shift with capture_wr or update_wr", INDEX);
   assert property (@(posedge clk) disable iff (!rst_n) update_wr |->
       select_wir || (window_first && window_test && capture_left != '0 && !scan_capture))
   else $error("cpn_scan_host %0d: update_wr outside its window cycle and WIR load", INDEX);
