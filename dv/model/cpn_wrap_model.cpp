@@ -8,6 +8,7 @@
 #include "cpn_scan_model.h"
 
 namespace cpn {
+namespace wrap {
 
 namespace {
 
@@ -532,4 +533,5 @@ std::vector<NodeFunction> WrapSystem::evaluate(const std::vector<uint32_t>& stat
   return result;
 }
 
+}  // namespace wrap
 }  // namespace cpn

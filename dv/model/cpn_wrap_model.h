@@ -12,6 +12,9 @@ namespace cpn {
 
 class CoreModel;
 
+// The scan model declares opcodes of its own, so these names live one level down
+namespace wrap {
+
 // WIR opcodes
 constexpr int WIR_W = 4;
 constexpr int WIR_LOAD_CYCLES = WIR_W + 2;
@@ -276,6 +279,7 @@ class WrapSystem {
   DriverModel driver_;
 };
 
+}  // namespace wrap
 }  // namespace cpn
 
 #endif

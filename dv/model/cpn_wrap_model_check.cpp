@@ -12,11 +12,12 @@
 
 namespace {
 
-using cpn::NetFault;
-using cpn::WrapperIn;
-using cpn::WrapperModel;
-using cpn::WrapperOut;
-using cpn::WrapperParams;
+namespace wrap = cpn::wrap;
+using wrap::NetFault;
+using wrap::WrapperIn;
+using wrap::WrapperModel;
+using wrap::WrapperOut;
+using wrap::WrapperParams;
 
 class Section {
  public:
@@ -55,8 +56,8 @@ std::string format(const char* pattern, long a = 0, long b = 0, long c = 0, long
 // Sizes at the ends of the parameter ranges, and the testbench's own
 std::vector<WrapperParams> sizes() {
   std::vector<WrapperParams> list;
-  list.push_back(cpn::tb_wrapper_params(8));
-  list.push_back(cpn::tb_wrapper_params(4));
+  list.push_back(wrap::tb_wrapper_params(8));
+  list.push_back(wrap::tb_wrapper_params(4));
   WrapperParams one{1, 0, 0, 1, 0x1, 0x0};
   list.push_back(one);
   WrapperParams no_chain{3, 4, 0, 3, 0x5, 0xA};
@@ -74,11 +75,11 @@ bool check_opcodes() {
   const bool serial[16] = {0, 1, 1, 1, 0, 0, 0, 0};
   const bool parallel[16] = {0, 0, 0, 0, 0, 0, 1, 1};
   for (unsigned op = 0; op < 16; ++op) {
-    section.expect(cpn::wir_listed(op) == (op < 8), format("listed %ld", op));
-    section.expect(cpn::wir_decode(op) == (op < 8 ? op : 0u), format("decode %ld", op));
-    section.expect(cpn::wir_serial(op) == serial[op], format("serial %ld", op));
-    section.expect(cpn::wir_parallel(op) == parallel[op], format("parallel %ld", op));
-    section.expect(cpn::wir_test(op) == (serial[op] || parallel[op]), format("test %ld", op));
+    section.expect(wrap::wir_listed(op) == (op < 8), format("listed %ld", op));
+    section.expect(wrap::wir_decode(op) == (op < 8 ? op : 0u), format("decode %ld", op));
+    section.expect(wrap::wir_serial(op) == serial[op], format("serial %ld", op));
+    section.expect(wrap::wir_parallel(op) == parallel[op], format("parallel %ld", op));
+    section.expect(wrap::wir_test(op) == (serial[op] || parallel[op]), format("test %ld", op));
   }
   return section.finish();
 }
@@ -102,7 +103,7 @@ bool check_split() {
       section.expect(next == cells, format("L %ld M %ld cover", cells, chains));
     }
   }
-  WrapperParams tb = cpn::tb_wrapper_params(8);
+  WrapperParams tb = wrap::tb_wrapper_params(8);
   section.expect(tb.cells() == 13 && tb.wbr_chain_length(0) == 7 && tb.wbr_chain_length(1) == 6 &&
                      tb.chains == 6 && tb.channels() == 8,
                  "testbench wrapper at 8 channels");
@@ -114,11 +115,11 @@ bool check_wir() {
   Section section("wir");
   for (const WrapperParams& params : sizes()) {
     WrapperModel wrapper(params);
-    section.expect(wrapper.instruction() == cpn::WS_BYPASS && wrapper.wir_shift() == 0, "reset WIR");
+    section.expect(wrapper.instruction() == wrap::WS_BYPASS && wrapper.wir_shift() == 0, "reset WIR");
     section.expect(wrapper.update_inputs() == (params.safe_inputs & params.input_mask()) &&
                        wrapper.update_outputs() == (params.safe_outputs & params.output_mask()),
                    "reset U at the safe values");
-    unsigned previous = cpn::WS_BYPASS;
+    unsigned previous = wrap::WS_BYPASS;
     for (unsigned op : {3u, 7u, 12u, 5u, 0u, 15u, 6u, 1u, 2u, 4u}) {
       const unsigned readback = wrapper.load_instruction(op);
       section.expect(readback == previous, format("readback %ld after %ld, expected %ld", readback, op, previous));
@@ -128,25 +129,25 @@ bool check_wir() {
     }
 
     // One copy upset: the vote holds and the next edge rewrites it
-    wrapper.load_instruction(cpn::WP_INTEST);
+    wrapper.load_instruction(wrap::WP_INTEST);
     for (int copy = 0; copy < 3; ++copy) {
-      wrapper.upset_wir_copy(copy, cpn::WS_BYPASS);
-      section.expect(wrapper.instruction() == cpn::WP_INTEST, format("vote with copy %ld upset", copy));
+      wrapper.upset_wir_copy(copy, wrap::WS_BYPASS);
+      section.expect(wrapper.instruction() == wrap::WP_INTEST, format("vote with copy %ld upset", copy));
       wrapper.step(WrapperIn{});
-      section.expect(wrapper.wir_copy(copy) == cpn::WP_INTEST, format("copy %ld rewritten", copy));
+      section.expect(wrapper.wir_copy(copy) == wrap::WP_INTEST, format("copy %ld rewritten", copy));
     }
 
     // Reset from any state
     wrapper.step(WrapperIn{false});
-    section.expect(wrapper.instruction() == cpn::WS_BYPASS && wrapper.wir_shift() == 0, "wrstn");
+    section.expect(wrapper.instruction() == wrap::WS_BYPASS && wrapper.wir_shift() == 0, "wrstn");
 
     // The WIR ignores the three strobes without select_wir
     WrapperIn strobe;
     strobe.update_wr = true;
-    wrapper.load_instruction(cpn::WS_SAFE);
+    wrapper.load_instruction(wrap::WS_SAFE);
     strobe.select_wir = false;
     wrapper.step(strobe);
-    section.expect(wrapper.instruction() == cpn::WS_SAFE, "update_wr without select_wir");
+    section.expect(wrapper.instruction() == wrap::WS_SAFE, "update_wr without select_wir");
   }
   return section.finish();
 }
@@ -156,7 +157,7 @@ bool check_wby() {
   Section section("wby");
   std::mt19937_64 rng(11);
   for (unsigned op : {0u, 4u, 5u, 6u, 7u, 9u}) {
-    WrapperModel wrapper(cpn::tb_wrapper_params(8));
+    WrapperModel wrapper(wrap::tb_wrapper_params(8));
     wrapper.load_instruction(op);
     bool last = false;
     for (int i = 0; i < 40; ++i) {
@@ -256,7 +257,7 @@ bool check_paths() {
       wrapper.load_instruction(op);
       wrapper.set_wbr_update(update);
       wrapper.set_wbr_shift(shift);
-      const unsigned d = cpn::wir_decode(op);
+      const unsigned d = wrap::wir_decode(op);
       const uint64_t func_in = rng() & params.input_mask();
       const uint64_t core_out = rng() & params.output_mask();
       const uint64_t u_in = wrapper.update_inputs();
@@ -265,11 +266,11 @@ bool check_paths() {
       const uint64_t safe_out = params.safe_outputs & params.output_mask();
 
       uint64_t want_in = func_in;
-      if (d == cpn::WS_EXTEST || d == cpn::WP_EXTEST || d == cpn::WS_SAFE) want_in = safe_in;
-      if (d == cpn::WS_INTEST || d == cpn::WP_INTEST || d == cpn::WS_CLAMP) want_in = u_in;
+      if (d == wrap::WS_EXTEST || d == wrap::WP_EXTEST || d == wrap::WS_SAFE) want_in = safe_in;
+      if (d == wrap::WS_INTEST || d == wrap::WP_INTEST || d == wrap::WS_CLAMP) want_in = u_in;
       uint64_t want_out = core_out;
-      if (d == cpn::WS_EXTEST || d == cpn::WP_EXTEST || d == cpn::WS_CLAMP) want_out = u_out;
-      if (d == cpn::WS_INTEST || d == cpn::WP_INTEST || d == cpn::WS_SAFE) want_out = safe_out;
+      if (d == wrap::WS_EXTEST || d == wrap::WP_EXTEST || d == wrap::WS_CLAMP) want_out = u_out;
+      if (d == wrap::WS_INTEST || d == wrap::WP_INTEST || d == wrap::WS_SAFE) want_out = safe_out;
       if (params.outputs == 0) want_out = 0;
       const bool shift_passes = params.chains > 0 && (d == 0 || d == 4 || d == 5 || d == 7);
       const bool capture_passes = params.chains > 0 && (d == 0 || d == 3 || d == 4 || d == 5 || d == 7);
@@ -283,16 +284,16 @@ bool check_paths() {
       in.wp_si = static_cast<uint32_t>(rng());
       in.core_so = static_cast<uint32_t>(rng());
       const WrapperOut out = wrapper.outputs(in);
-      section.expect(out.core_in == want_in, std::string("core_in ") + cpn::wir_name(op) + " " + params.describe());
-      section.expect(out.func_out == want_out, std::string("func_out ") + cpn::wir_name(op) + " " + params.describe());
-      section.expect(out.core_shift == shift_passes, std::string("core_shift ") + cpn::wir_name(op));
-      section.expect(out.core_capture == capture_passes, std::string("core_capture ") + cpn::wir_name(op));
+      section.expect(out.core_in == want_in, std::string("core_in ") + wrap::wir_name(op) + " " + params.describe());
+      section.expect(out.func_out == want_out, std::string("func_out ") + wrap::wir_name(op) + " " + params.describe());
+      section.expect(out.core_shift == shift_passes, std::string("core_shift ") + wrap::wir_name(op));
+      section.expect(out.core_capture == capture_passes, std::string("core_capture ") + wrap::wir_name(op));
       section.expect(out.core_ce == (capture_passes ? in.wp_ce & params.chain_mask() : 0u),
-                     std::string("core_ce ") + cpn::wir_name(op));
+                     std::string("core_ce ") + wrap::wir_name(op));
       section.expect(out.core_si == (in.wp_si & params.chain_mask()), "core_si");
       section.expect((out.wp_so & params.chain_mask()) == (in.core_so & params.chain_mask()), "wp_so chains");
       section.expect((out.wp_so & ~params.chain_mask() & ~params.wbr_mask()) == 0, "wp_so above W");
-      if (!cpn::wir_parallel(op)) section.expect((out.wp_so & params.wbr_mask()) == 0, "wp_so WBR zero");
+      if (!wrap::wir_parallel(op)) section.expect((out.wp_so & params.wbr_mask()) == 0, "wp_so WBR zero");
 
       // Capture: inputs from func_in or U, outputs from core_out; nothing outside test
       WrapperIn capture;
@@ -303,26 +304,26 @@ bool check_paths() {
       captured.step(capture);
       uint64_t want_s_in = wrapper.shift_inputs();
       uint64_t want_s_out = wrapper.shift_outputs();
-      if (cpn::wir_test(op)) {
-        want_s_in = (d == cpn::WS_INTEST || d == cpn::WP_INTEST) ? u_in : func_in;
+      if (wrap::wir_test(op)) {
+        want_s_in = (d == wrap::WS_INTEST || d == wrap::WP_INTEST) ? u_in : func_in;
         want_s_out = core_out;
       }
-      section.expect(captured.shift_inputs() == want_s_in, std::string("capture inputs ") + cpn::wir_name(op));
-      section.expect(captured.shift_outputs() == want_s_out, std::string("capture outputs ") + cpn::wir_name(op));
+      section.expect(captured.shift_inputs() == want_s_in, std::string("capture inputs ") + wrap::wir_name(op));
+      section.expect(captured.shift_outputs() == want_s_out, std::string("capture outputs ") + wrap::wir_name(op));
       section.expect(captured.update_inputs() == u_in && captured.update_outputs() == u_out,
-                     std::string("capture leaves U ") + cpn::wir_name(op));
+                     std::string("capture leaves U ") + wrap::wir_name(op));
 
       // Update only under a test instruction, and only on update_wr
       WrapperModel updated = wrapper;
       updated.update();
-      const bool updates = cpn::wir_test(op);
-      section.expect(updated.wbr_update() == (updates ? shift : update), std::string("update ") + cpn::wir_name(op));
+      const bool updates = wrap::wir_test(op);
+      section.expect(updated.wbr_update() == (updates ? shift : update), std::string("update ") + wrap::wir_name(op));
       WrapperModel other = wrapper;
       WrapperIn noise = in;
       noise.update_wr = false;
       noise.wsi = true;
       other.step(noise);
-      section.expect(other.wbr_update() == update, std::string("U held without update_wr ") + cpn::wir_name(op));
+      section.expect(other.wbr_update() == update, std::string("U held without update_wr ") + wrap::wir_name(op));
     }
   }
   return section.finish();
@@ -334,7 +335,7 @@ bool check_core() {
   std::mt19937_64 rng(15);
   for (uint32_t core_in = 0; core_in < 256; ++core_in) {
     for (uint32_t s = 0; s < 32; ++s) {
-      const uint32_t out = cpn::core_function(core_in, s);
+      const uint32_t out = wrap::core_function(core_in, s);
       for (int o = 0; o < 5; ++o) {
         const uint32_t want = ((core_in >> o) ^ (core_in >> ((o + 1) % 5)) ^ (s >> o)) & 1;
         section.expect(((out >> o) & 1) == want, format("function in %ld s %ld out %ld", core_in, s, o));
@@ -357,7 +358,7 @@ bool check_core() {
       plain.shift(scan_in, 0xFF);
       const uint32_t ce = static_cast<uint32_t>(rng()) & ((1u << channels) - 1);
       const uint32_t core_in = static_cast<uint32_t>(rng()) & 0xFF;
-      cpn::core_capture_inputs(core, ce, core_in, chains);
+      wrap::core_capture_inputs(core, ce, core_in, chains);
       plain.capture(ce);
       for (int c = 0; c < channels; ++c) {
         std::vector<uint8_t> want = plain.chain(c);
@@ -367,7 +368,7 @@ bool check_core() {
       plain = core;
       uint32_t s = 0;
       for (int o = 0; o < 5; ++o) s |= static_cast<uint32_t>(core.chain(o % chains)[0]) << o;
-      section.expect(cpn::core_state_bits(core, chains) == s, "state bits");
+      section.expect(wrap::core_state_bits(core, chains) == s, "state bits");
     }
   }
   return section.finish();
@@ -381,7 +382,7 @@ bool check_interconnect() {
                           (1ull << 62) | (1ull << 63);
   std::mt19937_64 rng(16);
   for (uint64_t mask : {mask4, mask64}) {
-    cpn::Interconnect net(mask);
+    wrap::Interconnect net(mask);
     const std::vector<int>& nodes = net.nodes();
     const int m = static_cast<int>(nodes.size());
     section.expect(m == __builtin_popcountll(mask), "node count");
@@ -439,14 +440,14 @@ bool check_interconnect() {
 bool check_system() {
   Section section("system");
   std::mt19937_64 rng(17);
-  cpn::WrapSystem system(4, 8, 0xB);
+  wrap::WrapSystem system(4, 8, 0xB);
   std::vector<uint32_t> s(4);
   for (auto& bits : s) bits = static_cast<uint32_t>(rng()) & 0x1F;
   system.driver().set(0x15);
 
   // All transparent: node 0 from the driver, node 1 from node 0, node 3 from node 1
-  std::vector<cpn::NodeFunction> value = system.evaluate(s);
-  const uint32_t out0 = cpn::core_function(0x15 | (value[0].func_in & 0xE0), s[0]);
+  std::vector<wrap::NodeFunction> value = system.evaluate(s);
+  const uint32_t out0 = wrap::core_function(0x15 | (value[0].func_in & 0xE0), s[0]);
   section.expect(value[0].func_out == out0, "node 0 transparent");
   section.expect((value[1].func_in & 0x1F) == out0, "node 1 sees node 0");
   section.expect((value[3].func_in & 0x1F) == value[1].func_out, "node 3 sees node 1");
@@ -455,7 +456,7 @@ bool check_system() {
   section.expect(value[2].func_out == 0 && value[2].func_in == 0, "bare node");
 
   // Held outputs do not follow the driver
-  system.wrapper(1).load_instruction(cpn::WS_SAFE);
+  system.wrapper(1).load_instruction(wrap::WS_SAFE);
   system.driver().start_toggle();
   for (int cycle = 0; cycle < 4; ++cycle) {
     value = system.evaluate(s);
@@ -464,7 +465,7 @@ bool check_system() {
   }
 
   // A bridge through transparent nodes settles
-  system.wrapper(1).load_instruction(cpn::WS_BYPASS);
+  system.wrapper(1).load_instruction(wrap::WS_BYPASS);
   system.interconnect().set_faults({NetFault{NetFault::BRIDGE_AND, 0, 0, 3, 0}});
   value = system.evaluate(s);
   std::vector<uint32_t> outs(64, 0);
