@@ -18,6 +18,9 @@ package tb_cfg_pkg;
   localparam int TB_CFG_FLIGHT_NET64 = 10;
   localparam int TB_CFG_FLIGHT_MACROS512 = 11;
 
+  // Wrapped nodes of the 64-node selections: both ends, both sides of the middle
+  localparam int TB_WRAPPED_NET64[7] = '{0, 1, 2, 31, 32, 62, 63};
+
   // Geometries at the ends of the macro ranges
   localparam cpn_geom_t GEOM_MIN_ALL = '{
       depth: 64,
@@ -140,6 +143,41 @@ package tb_cfg_pkg;
       end
       default: ;
     endcase
+    return cfg;
+  endfunction
+
+  // Nodes whose core model sits inside a core wrapper
+  function automatic logic [MAX_NODES-1:0] tb_wrapped_nodes(input int sel);
+    logic [MAX_NODES-1:0] wrapped;
+    wrapped = '0;
+    case (sel)
+      TB_CFG_DEFAULT, TB_CFG_FLIGHT: begin
+        wrapped[0] = 1'b1;
+        wrapped[1] = 1'b1;
+        wrapped[3] = 1'b1;
+      end
+      TB_CFG_NET64, TB_CFG_FLIGHT_NET64: begin
+        foreach (TB_WRAPPED_NET64[i]) wrapped[TB_WRAPPED_NET64[i]] = 1'b1;
+      end
+      default: ;
+    endcase
+    return wrapped;
+  endfunction
+
+  // Wrapper of every wrapped core model: 8 inputs, 5 outputs, the two top channels for the
+  // WBR chains and the channels below them for the internal chains
+  localparam int TB_WRAP_INPUTS = 8;
+  localparam int TB_WRAP_OUTPUTS = 5;
+  localparam int TB_WRAP_WBR_CHAINS = 2;
+  localparam logic [TB_WRAP_INPUTS-1:0] TB_WRAP_SAFE_INPUTS = 8'h5A;
+  localparam logic [TB_WRAP_OUTPUTS-1:0] TB_WRAP_SAFE_OUTPUTS = 5'h13;
+
+  function automatic cpn_wrapper_cfg_t tb_wrapper_cfg(input int channels);
+    cpn_wrapper_cfg_t cfg;
+    cfg.inputs = TB_WRAP_INPUTS;
+    cfg.outputs = TB_WRAP_OUTPUTS;
+    cfg.chains = channels > TB_WRAP_WBR_CHAINS ? channels - TB_WRAP_WBR_CHAINS : 1;
+    cfg.wbr_chains = TB_WRAP_WBR_CHAINS;
     return cfg;
   endfunction
 

@@ -13,6 +13,11 @@ module tb_top;
   localparam int MACROS = CFG.num_macros;
   localparam int CHANNELS = CFG.channels;
 
+  // Wrapped core models
+  localparam logic [MAX_NODES-1:0] WRAPPED = tb_wrapped_nodes(CFG_SEL);
+  localparam cpn_wrapper_cfg_t WRAP_CFG = tb_wrapper_cfg(CHANNELS);
+  localparam int WRAP_CHAINS = WRAP_CFG.chains;
+
   // clk at 320 MHz, TCK at 40 MHz with no common edge
   localparam int CLK_HALF_PS = 1562;
   localparam int TCK_HALF_PS = 12503;
@@ -28,6 +33,7 @@ module tb_top;
   localparam int VOTED_REPAIR_WORD = 2;
   localparam int VOTED_MODIFIED = 3;
   localparam int VOTED_STATE = 4;
+  localparam int VOTED_WIR = 5;
   localparam int NODE_CFG_BITS = $bits(cpn_node_cfg_t);
   localparam int STATE_BITS = 8;
 
@@ -110,6 +116,39 @@ module tb_top;
     input bit [31:0] scan_ce,
     output bit [31:0] scan_out
   );
+  import "DPI-C" function void cpn_tb_wrapped(
+    input int mask_low,
+    input int mask_high
+  );
+  import "DPI-C" function void cpn_tb_wsp(
+    input int node,
+    input bit wsi,
+    input bit select_wir,
+    input bit shift_wr,
+    input bit capture_wr,
+    input bit update_wr,
+    input bit wso
+  );
+  import "DPI-C" function void cpn_tb_core(
+    input  int        node,
+    input  bit [31:0] core_si,
+    input  bit        core_shift,
+    input  bit        core_capture,
+    input  bit [31:0] core_ce,
+    input  int        core_in,
+    input  int        func_in,
+    input  int        func_out,
+    output bit [31:0] core_so,
+    output int        state_bits
+  );
+  import "DPI-C" function void cpn_tb_wrap_poll(
+    output int driver,
+    output int fault_0,
+    output int fault_1,
+    output int fault_2,
+    output int fault_3
+  );
+  import "DPI-C" function void cpn_tb_wir_glitch(input int node);
   import "DPI-C" function void cpn_tb_func(
     input int macro,
     input bit [MAX_MEM_WIDTH-1:0] rdata,
@@ -176,6 +215,13 @@ module tb_top;
   logic                                 scan_capture       [ NODES];
   logic             [     CHANNELS-1:0] scan_ce            [ NODES];
   logic             [     CHANNELS-1:0] scan_out           [ NODES];
+  logic                                 wsi                [ NODES];
+  logic                                 wso                [ NODES];
+  logic                                 wrstn              [ NODES];
+  logic                                 select_wir         [ NODES];
+  logic                                 shift_wr           [ NODES];
+  logic                                 capture_wr         [ NODES];
+  logic                                 update_wr          [ NODES];
   cpn_mem_req_t                         func_req           [MACROS];
   logic             [MAX_MEM_WIDTH-1:0] func_rdata         [MACROS];
   logic                                 bist_active        [MACROS];
@@ -215,6 +261,22 @@ module tb_top;
   logic                                 port_out_valid;
   logic             [       WORD_W-1:0] port_out_data;
 
+  // Core models behind the pins or the wrapper's core side
+  logic             [     CHANNELS-1:0] core_scan_out      [ NODES];
+  logic             [  WRAP_CHAINS-1:0] core_si            [ NODES];
+  logic                                 core_shift         [ NODES];
+  logic                                 core_capture       [ NODES];
+  logic             [  WRAP_CHAINS-1:0] core_ce            [ NODES];
+  logic             [TB_WRAP_INPUTS-1:0] func_in           [ NODES];
+  logic             [TB_WRAP_INPUTS-1:0] core_in           [ NODES];
+  logic             [TB_WRAP_OUTPUTS-1:0] core_out         [ NODES];
+  logic             [TB_WRAP_OUTPUTS-1:0] func_out         [ NODES];
+  logic             [TB_WRAP_OUTPUTS-1:0] core_state       [ NODES];
+
+  // Interconnect driver and faults, set by the harness
+  logic             [              4:0] wrap_driver;
+  tb_fault_pkg::tb_net_fault_t          net_fault          [tb_fault_pkg::TB_NET_FAULTS];
+
   // Testbench state
   cpn_repair_word_t                     last_repair_word   [MACROS];
   bit                                   first_edge;
@@ -228,6 +290,8 @@ module tb_top;
   logic                                 modified_disagree  [MACROS];
   logic             [   VOTED_BITS-1:0] state_copy         [MACROS] [3];
   logic                                 state_disagree     [MACROS];
+  logic             [   VOTED_BITS-1:0] wir_copy           [ NODES] [3];
+  logic                                 wir_disagree       [ NODES];
   int                                   voted_target;
   int                                   voted_index;
   int                                   upset_copy;
@@ -272,6 +336,13 @@ module tb_top;
         .scan_capture      (scan_capture),
         .scan_ce           (scan_ce),
         .scan_out          (scan_out),
+        .wsi               (wsi),
+        .wso               (wso),
+        .wrstn             (wrstn),
+        .select_wir        (select_wir),
+        .shift_wr          (shift_wr),
+        .capture_wr        (capture_wr),
+        .update_wr         (update_wr),
         .func_req          (func_req),
         .func_rdata        (func_rdata),
         .bist_active       (bist_active),
@@ -333,6 +404,13 @@ module tb_top;
         .scan_capture      (scan_capture),
         .scan_ce           (scan_ce),
         .scan_out          (scan_out),
+        .wsi               (wsi),
+        .wso               (wso),
+        .wrstn             (wrstn),
+        .select_wir        (select_wir),
+        .shift_wr          (shift_wr),
+        .capture_wr        (capture_wr),
+        .update_wr         (update_wr),
         .func_req          (func_req),
         .func_rdata        (func_rdata),
         .bist_active       (bist_active),
@@ -404,7 +482,12 @@ module tb_top;
     otp_req_ready = 1'b0;
     otp_rsp_valid = 1'b0;
     otp_rsp_data = '0;
-    for (int k = 0; k < NODES; k++) scan_out[k] = '0;
+    for (int k = 0; k < NODES; k++) begin
+      core_scan_out[k] = '0;
+      core_state[k] = '0;
+    end
+    wrap_driver = '0;
+    for (int f = 0; f < tb_fault_pkg::TB_NET_FAULTS; f++) net_fault[f] = '0;
     for (int m = 0; m < MACROS; m++) begin
       func_req[m]  = '0;
       raw_rdata[m] = '0;
@@ -428,6 +511,7 @@ module tb_top;
     cpn_tb_geom(g, CFG.geom[g].depth, CFG.geom[g].width, CFG.geom[g].col_mux,
                 CFG.geom[g].spare_cols, CFG.geom[g].spare_rows, int'(CFG.geom[g].mirror));
     for (int m = 0; m < MACROS; m++) cpn_tb_macro_type(m, int'(CFG.macro_type[m]));
+    cpn_tb_wrapped(int'(WRAPPED[31:0]), int'(WRAPPED[63:32]));
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("tag=%s", tag)) cpn_tb_tag(tag);
@@ -440,6 +524,12 @@ module tb_top;
     bit [31:0] scan_in_bits;
     bit [31:0] scan_ce_bits;
     bit [31:0] scan_out_bits;
+    bit [31:0] core_si_bits;
+    bit [31:0] core_ce_bits;
+    bit [31:0] core_so_bits;
+    int state_word;
+    int driver_word;
+    int fault_word[tb_fault_pkg::TB_NET_FAULTS];
     bit [REQ_BITS-1:0] req_bits;
     bit [ECC_BITS-1:0] ecc_bits;
     bit [MAX_RAW_WIDTH-1:0] raw_bits;
@@ -484,17 +574,36 @@ module tb_top;
         cpn_tb_voted_copies(voted_target, voted_index, state_copy[voted_index][0],
                             state_copy[voted_index][1], state_copy[voted_index][2],
                             state_disagree[voted_index] === 1'b1);
+      VOTED_WIR:
+      if (voted_index < NODES && WRAPPED[voted_index])
+        cpn_tb_voted_copies(voted_target, voted_index, wir_copy[voted_index][0],
+                            wir_copy[voted_index][1], wir_copy[voted_index][2],
+                            wir_disagree[voted_index] === 1'b1);
       default: ;
     endcase
 
-    // Exchange scan pins with the core models
+    // Exchange the wrapper serial ports, the wrapped cores' sides and the scan pins with the
+    // core models, in the order the model takes them
     for (int k = 0; k < NODES; k++) begin
+      cpn_tb_wsp(k, wsi[k] === 1'b1, select_wir[k] === 1'b1, shift_wr[k] === 1'b1,
+                 capture_wr[k] === 1'b1, update_wr[k] === 1'b1, wso[k] === 1'b1);
+      if (WRAPPED[k]) begin
+        core_si_bits = '0;
+        core_ce_bits = '0;
+        core_si_bits[WRAP_CHAINS-1:0] = core_si[k];
+        core_ce_bits[WRAP_CHAINS-1:0] = core_ce[k];
+        cpn_tb_core(k, core_si_bits, core_shift[k] === 1'b1, core_capture[k] === 1'b1,
+                    core_ce_bits, int'(core_in[k]), int'(func_in[k]), int'(func_out[k]),
+                    core_so_bits, state_word);
+        core_scan_out[k] <= core_so_bits[CHANNELS-1:0];
+        core_state[k] <= TB_WRAP_OUTPUTS'(state_word);
+      end
       scan_in_bits = '0;
       scan_ce_bits = '0;
       scan_in_bits[CHANNELS-1:0] = scan_in[k];
       scan_ce_bits[CHANNELS-1:0] = scan_ce[k];
       cpn_tb_scan(k, scan_in_bits, scan_shift[k], scan_capture[k], scan_ce_bits, scan_out_bits);
-      scan_out[k] <= scan_out_bits[CHANNELS-1:0];
+      if (!WRAPPED[k]) core_scan_out[k] <= scan_out_bits[CHANNELS-1:0];
     end
 
     // Serve the raw macro ports
@@ -564,6 +673,12 @@ module tb_top;
     // Take the register to watch and any upset for the coming falling edge
     cpn_tb_voted_poll(voted_target, voted_index, upset_copy, upset_bit);
 
+    // Take the interconnect driver and faults for the coming cycle
+    cpn_tb_wrap_poll(driver_word, fault_word[0], fault_word[1], fault_word[2], fault_word[3]);
+    wrap_driver <= driver_word[4:0];
+    for (int f = 0; f < tb_fault_pkg::TB_NET_FAULTS; f++)
+      net_fault[f] <= tb_fault_pkg::tb_net_fault_t'(fault_word[f]);
+
     // Functional traffic, only while a test asks for it
     for (int m = 0; m < MACROS; m++) begin
       if (func_traffic) begin
@@ -582,6 +697,113 @@ module tb_top;
       $finish;
     end
   end
+
+  // Wrapped core models sit behind cpn_wrapper, the others on the scan pins with wso low
+  for (genvar k = 0; k < NODES; k++) begin : g_core
+    if (WRAPPED[k]) begin : g_wrapped
+      bit upset_open;
+
+      cpn_wrapper #(
+          .CFG         (WRAP_CFG),
+          .SAFE_INPUTS (TB_WRAP_SAFE_INPUTS),
+          .SAFE_OUTPUTS(TB_WRAP_SAFE_OUTPUTS)
+      ) u_wrapper (
+          .clk         (clk),
+          .wrstn       (wrstn[k]),
+          .wsi         (wsi[k]),
+          .wso         (wso[k]),
+          .select_wir  (select_wir[k]),
+          .shift_wr    (shift_wr[k]),
+          .capture_wr  (capture_wr[k]),
+          .update_wr   (update_wr[k]),
+          .wp_si       (scan_in[k]),
+          .wp_so       (scan_out[k]),
+          .wp_shift    (scan_shift[k]),
+          .wp_capture  (scan_capture[k]),
+          .wp_ce       (scan_ce[k]),
+          .core_si     (core_si[k]),
+          .core_so     (core_scan_out[k][WRAP_CHAINS-1:0]),
+          .core_shift  (core_shift[k]),
+          .core_capture(core_capture[k]),
+          .core_ce     (core_ce[k]),
+          .func_in     (func_in[k]),
+          .core_in     (core_in[k]),
+          .core_out    (core_out[k]),
+          .func_out    (func_out[k])
+      );
+
+      tb_core_func #(
+          .INPUTS (TB_WRAP_INPUTS),
+          .OUTPUTS(TB_WRAP_OUTPUTS)
+      ) u_core_func (
+          .core_in   (core_in[k]),
+          .state_bits(core_state[k]),
+          .core_out  (core_out[k])
+      );
+
+      // Voted WIR copies. An upset inverts one bit of one copy from the falling edge for a
+      // quarter cycle, and no pin of the wrapper's core or functional side may move then.
+      assign wir_copy[k][0] = VOTED_BITS'(u_wrapper.u_wir.u_update.copy_a);
+      assign wir_copy[k][1] = VOTED_BITS'(u_wrapper.u_wir.u_update.copy_b);
+      assign wir_copy[k][2] = VOTED_BITS'(u_wrapper.u_wir.u_update.copy_c);
+      assign wir_disagree[k] = u_wrapper.u_wir.u_update.disagree;
+
+      always @(func_out[k] or core_in[k] or core_shift[k] or core_capture[k] or core_ce[k] or
+               scan_out[k] or wso[k]) begin
+        if (upset_open) cpn_tb_wir_glitch(k);
+      end
+
+      always @(negedge clk) begin
+        if (voted_target == VOTED_WIR && voted_index == k && upset_copy >= 0) begin
+          logic [WIR_W-1:0] upset_value;
+          upset_open = 1'b1;
+          upset_value = wir_copy[k][upset_copy][WIR_W-1:0] ^ (WIR_W'(1) << (upset_bit % WIR_W));
+          case (upset_copy)
+            0: force u_wrapper.u_wir.u_update.copy_a = upset_value;
+            1: force u_wrapper.u_wir.u_update.copy_b = upset_value;
+            default: force u_wrapper.u_wir.u_update.copy_c = upset_value;
+          endcase
+          #(CLK_HALF_PS / 2);
+          case (upset_copy)
+            0: release u_wrapper.u_wir.u_update.copy_a;
+            1: release u_wrapper.u_wir.u_update.copy_b;
+            default: release u_wrapper.u_wir.u_update.copy_c;
+          endcase
+          #1;
+          upset_open = 1'b0;
+        end
+      end
+    end else begin : g_bare
+      assign scan_out[k] = core_scan_out[k];
+      assign wso[k] = 1'b0;
+      assign core_si[k] = '0;
+      assign core_shift[k] = 1'b0;
+      assign core_capture[k] = 1'b0;
+      assign core_ce[k] = '0;
+      assign core_in[k] = '0;
+      assign core_out[k] = '0;
+      assign func_out[k] = '0;
+      assign wir_copy[k][0] = '0;
+      assign wir_copy[k][1] = '0;
+      assign wir_copy[k][2] = '0;
+      assign wir_disagree[k] = 1'b0;
+    end
+  end
+
+  tb_interconnect #(
+      .NODES   (NODES),
+      .WRAPPED (WRAPPED),
+      .INPUTS  (TB_WRAP_INPUTS),
+      .OUTPUTS (TB_WRAP_OUTPUTS),
+      .DRIVEN  (5),
+      .UPSTREAM(3),
+      .FAULTS  (tb_fault_pkg::TB_NET_FAULTS)
+  ) u_interconnect (
+      .func_out(func_out),
+      .driver  (wrap_driver),
+      .fault   (net_fault),
+      .func_in (func_in)
+  );
 
   // Voted copies of every node. An upset inverts one bit of one copy from the falling edge
   // for a quarter cycle. Released, the copy keeps the inverted bit until the next rising
@@ -639,7 +861,8 @@ module tb_top;
     end
 
     always @(negedge clk) begin
-      if (voted_target != VOTED_NODE_CFG && voted_index == m && upset_copy >= 0) begin
+      if (voted_target inside {VOTED_REPAIR_WORD, VOTED_MODIFIED, VOTED_STATE} &&
+          voted_index == m && upset_copy >= 0) begin
         upset_open = 1'b1;
         case (voted_target)
           VOTED_REPAIR_WORD: begin

@@ -1,9 +1,10 @@
 # Top-level tests of both builds
 
 # Bind files in dv/tb/bind carry assertions and cover points on modules of the design
-TOP_TB_SOURCES := dv/tb/tb_prpg_pkg.sv dv/tb/tb_cfg_pkg.sv dv/tb/tb_top.sv $(sort $(wildcard dv/tb/bind/*.sv))
+TOP_TB_SOURCES := dv/tb/tb_prpg_pkg.sv dv/tb/tb_cfg_pkg.sv dv/tb/tb_fault_pkg.sv dv/tb/tb_core_func.sv \
+  dv/tb/tb_interconnect.sv dv/tb/tb_top.sv $(sort $(wildcard dv/tb/bind/*.sv))
 TOP_TB_HEADERS = $(wildcard dv/tb/*.svh)
-TOP_FILE_LISTS = $(wildcard rtl/ground.f rtl/flight.f dv/macros/macros.f)
+TOP_FILE_LISTS = $(wildcard rtl/ground.f rtl/flight.f rtl/wrapper.f dv/macros/macros.f)
 TOP_RTL_SOURCES = $(call list_sources,$(TOP_FILE_LISTS))
 TOP_CPP = $(filter-out %_check.cpp,$(wildcard dv/model/*.cpp dv/model/mem/*.cpp dv/tests/*.cpp))
 TOP_HEADERS = $(wildcard dv/model/*.h dv/model/mem/*.h dv/tests/*.h)
