@@ -112,6 +112,8 @@ void Harness::dpi_start(const std::string& test, uint32_t seed) {
   scan_ = std::make_unique<ScanBench>(cfg_.num_nodes, cfg_.bus_width, cfg_.channels,
                                       cfg_.log_depth,
                                       [this](const std::string& message) { fail("%s", message.c_str()); });
+  scan_->set_wrapped(cfg_.wrapped);
+  func_samples_.assign(cfg_.num_nodes, {0, 0});
   link_ = std::make_unique<LinkModel>(
       [this](const Packet& packet) { return apply(packet); },
       [this](const std::string& message) { fail("%s", message.c_str()); });
@@ -1330,6 +1332,7 @@ const char* Harness::voted_name(int target) {
     case VOTED_REPAIR_WORD: return "repair word";
     case VOTED_MODIFIED: return "modified flag";
     case VOTED_STATE: return "spare state";
+    case VOTED_WIR: return "wrapper instruction";
     default: return "nothing";
   }
 }
@@ -1379,7 +1382,7 @@ void Harness::dpi_voted_poll(int* target, int* index, int* copy, int* bit) {
   if (upset_stage_ == 1 && voted_fresh_) {
     upset_before_ = voted_last_;
     upset_cycle_ = cycle_;
-    bool macro = voted_target_ != VOTED_NODE_CFG;
+    bool macro = voted_of_macro(voted_target_);
     upset_port_word_ = macro ? repair_words_.at(voted_index_) : 0;
     *copy = upset_copy_;
     *bit = upset_bit_;
@@ -1392,13 +1395,92 @@ void Harness::dpi_voted_glitch(int macro) {
   fail("repair_word[%d] changed while a copy of its voted register was upset", macro);
 }
 
+// ---------------------------------------------------------------------------
+// Core wrappers
+// ---------------------------------------------------------------------------
+
+bool Harness::set_interconnect_faults(const std::vector<InterconnectFault>& faults) {
+  auto net_ok = [this](int node, int bit) {
+    return node >= 0 && node < cfg_.num_nodes && is_wrapped(node) && bit >= 0 && bit < 5;
+  };
+  bool ok = faults.size() <= 4;
+  for (const InterconnectFault& fault : faults) {
+    ok = ok && net_ok(fault.node, fault.bit);
+    if (fault.kind == InterconnectFault::BRIDGE) ok = ok && net_ok(fault.other_node, fault.other_bit);
+  }
+  if (!check(ok, "interconnect faults: %zu given, at most 4 on output bits 0 to 4 of wrapped nodes",
+             faults.size()))
+    return false;
+  net_faults_ = faults;
+  scan_->set_interconnect_faults(faults);
+  return true;
+}
+
+void Harness::set_driver(uint32_t value, bool toggle) {
+  driver_set_ = value & 0x1F;
+  driver_pending_ = true;
+  driver_toggle_ = toggle;
+}
+
+void Harness::func_sample(int node, uint32_t* func_in, uint32_t* func_out) const {
+  *func_in = 0;
+  *func_out = 0;
+  if (node < 0 || node >= static_cast<int>(func_samples_.size())) return;
+  *func_in = func_samples_[node].first;
+  *func_out = func_samples_[node].second;
+}
+
+void Harness::dpi_wsp(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr,
+                      bool update_wr, bool wso) {
+  scan_->wsp_pins(node, wsi, select_wir, shift_wr, capture_wr, update_wr, wso, cycle_);
+}
+
+void Harness::dpi_core(int node, uint32_t core_si, bool core_shift, bool core_capture,
+                       uint32_t core_ce, uint32_t core_in, uint32_t func_in, uint32_t func_out,
+                       uint32_t* core_so, uint32_t* state_bits) {
+  scan_->core_pins(node, core_si, core_shift, core_capture, core_ce, cycle_);
+  *state_bits = scan_->core_io(node, core_in, cycle_);
+  scan_->func_pins(node, func_in, func_out, cycle_);
+  *core_so = scan_->core_scan_out(node);
+  if (static_cast<int>(func_samples_.size()) <= node) func_samples_.resize(node + 1);
+  func_samples_[node] = {func_in, func_out};
+}
+
+// Driver and faults for the cycle after this edge, each fault packed as tb_fault_pkg
+// takes it: valid 31, kind 19:18, node 17:12, bit 11:9, node2 8:3, bit2 2:0
+void Harness::dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]) {
+  if (driver_pending_)
+    driver_value_ = driver_set_;
+  else if (driver_toggle_)
+    driver_value_ ^= 0x1F;
+  driver_pending_ = false;
+  scan_->set_driver(driver_value_);
+  *driver = driver_value_;
+  for (int f = 0; f < 4; ++f) {
+    faults[f] = 0;
+    if (f >= static_cast<int>(net_faults_.size())) continue;
+    const InterconnectFault& fault = net_faults_[f];
+    const uint32_t kind = fault.kind == InterconnectFault::STUCK_0   ? 0
+                          : fault.kind == InterconnectFault::STUCK_1 ? 1
+                                                                     : 2;
+    faults[f] = 1u << 31 | kind << 18 | static_cast<uint32_t>(fault.node & 63) << 12 |
+                static_cast<uint32_t>(fault.bit & 7) << 9 |
+                static_cast<uint32_t>(fault.other_node & 63) << 3 |
+                static_cast<uint32_t>(fault.other_bit & 7);
+  }
+}
+
+void Harness::dpi_wir_glitch(int node) {
+  fail("wrapper %d moved a core or functional pin while a copy of its WIR was upset", node);
+}
+
 void Harness::check_upset() {
   const VotedCopies& before = upset_before_;
   const VotedCopies& during = upset_during_;
   const VotedCopies& after = voted_last_;
   char name[64];
   snprintf(name, sizeof name, "%s of %s %d, copy %c", voted_name(voted_target_),
-           voted_target_ == VOTED_NODE_CFG ? "node" : "macro", voted_index_, 'a' + upset_copy_);
+           voted_of_macro(voted_target_) ? "macro" : "node", voted_index_, 'a' + upset_copy_);
   auto same = [](const uint32_t* x, const uint32_t* y) {
     return std::equal(x, x + 4, y);
   };
@@ -1431,7 +1513,7 @@ void Harness::check_upset() {
     check(same(after.copy[j], value), "%s: copy %c is %s one cycle after the upset, expected %s",
           name, 'a' + j, text(after.copy[j]).c_str(), text(value).c_str());
   check(!after.disagree, "%s: disagree still high one cycle after the upset", name);
-  if (voted_target_ != VOTED_NODE_CFG)
+  if (voted_of_macro(voted_target_))
     check(repair_words_.at(voted_index_) == upset_port_word_,
           "%s: repair_word moved from %016llx to %016llx", name,
           static_cast<unsigned long long>(upset_port_word_),
@@ -1541,6 +1623,40 @@ void cpn_tb_voted_poll(int* target, int* index, int* copy, int* bit_index) {
 }
 
 void cpn_tb_voted_glitch(int macro) { harness().dpi_voted_glitch(macro); }
+
+void cpn_tb_wrapped(int mask_low, int mask_high) {
+  harness().cfg_mut().wrapped =
+      static_cast<uint32_t>(mask_low) | static_cast<uint64_t>(static_cast<uint32_t>(mask_high)) << 32;
+}
+
+void cpn_tb_wsp(int node, svBit wsi, svBit select_wir, svBit shift_wr, svBit capture_wr,
+                svBit update_wr, svBit wso) {
+  harness().dpi_wsp(node, wsi, select_wir, shift_wr, capture_wr, update_wr, wso);
+}
+
+void cpn_tb_core(int node, const svBitVecVal* core_si, svBit core_shift, svBit core_capture,
+                 const svBitVecVal* core_ce, int core_in, int func_in, int func_out,
+                 svBitVecVal* core_so, int* state_bits) {
+  uint32_t so = 0, state = 0;
+  harness().dpi_core(node, core_si[0], core_shift, core_capture, core_ce[0],
+                     static_cast<uint32_t>(core_in), static_cast<uint32_t>(func_in),
+                     static_cast<uint32_t>(func_out), &so, &state);
+  core_so[0] = so;
+  *state_bits = static_cast<int>(state);
+}
+
+void cpn_tb_wrap_poll(int* driver, int* fault_0, int* fault_1, int* fault_2, int* fault_3) {
+  uint32_t value = 0;
+  uint32_t faults[4] = {};
+  harness().dpi_wrap_poll(&value, faults);
+  *driver = static_cast<int>(value);
+  *fault_0 = static_cast<int>(faults[0]);
+  *fault_1 = static_cast<int>(faults[1]);
+  *fault_2 = static_cast<int>(faults[2]);
+  *fault_3 = static_cast<int>(faults[3]);
+}
+
+void cpn_tb_wir_glitch(int node) { harness().dpi_wir_glitch(node); }
 
 void cpn_tb_flight_ready_moved(void) { harness().dpi_flight_ready_moved(); }
 

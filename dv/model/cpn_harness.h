@@ -45,6 +45,7 @@ struct TbConfig {
   uint32_t idcode = 0;
   Geom geom[4];
   std::vector<int> macro_type;
+  uint64_t wrapped = 0;  // nodes whose core model sits inside a core wrapper
   const Geom& macro_geom(int macro) const { return geom[macro_type[macro]]; }
   bool flight() const { return build == 1; }
 };
@@ -153,7 +154,12 @@ enum VotedTarget {
   VOTED_REPAIR_WORD = 2,  // repair word of macro m
   VOTED_MODIFIED = 3,     // modified flag of macro m
   VOTED_STATE = 4,        // spare pending and aged bits of macro m
+  VOTED_WIR = 5,          // WIR update stage of the wrapper of node k
 };
+
+inline bool voted_of_macro(int target) {
+  return target == VOTED_REPAIR_WORD || target == VOTED_MODIFIED || target == VOTED_STATE;
+}
 
 // The three copies of one voted register as they stand before a clock edge
 struct VotedCopies {
@@ -299,6 +305,21 @@ class Harness {
   void on_func(FuncHook hook) { func_hook_ = std::move(hook); }
   void on_cycle(std::function<void()> hook) { cycle_hooks_.push_back(std::move(hook)); }
 
+  // Core wrappers. The testbench places cpn_wrapper around the core models of the nodes in
+  // wrapped_mask() and joins their functional pins through the interconnect. Faults (at
+  // most four, on nets of wrapped nodes, output bits 0 to 4) and the driver of the first
+  // wrapped node's inputs 0 to 4 go to the testbench and the model alike, and take effect
+  // in the cycle after the call. A toggling driver inverts all five bits every cycle from
+  // the value given. A bridge between two nodes can close a loop through wrappers that are
+  // transparent (WS_BYPASS, WS_PRELOAD), so set one only while that is not the case.
+  uint64_t wrapped_mask() const { return cfg_.wrapped; }
+  bool is_wrapped(int node) const { return node >= 0 && node < 64 && ((cfg_.wrapped >> node) & 1); }
+  bool set_interconnect_faults(const std::vector<InterconnectFault>& faults);
+  void set_driver(uint32_t value, bool toggle);
+  uint32_t driver_value() const { return driver_value_; }
+  // Functional pins of a wrapped node as sampled before the last edge
+  void func_sample(int node, uint32_t* func_in, uint32_t* func_out) const;
+
   // Voted registers. The testbench reports the copies of the watched register at every
   // edge. start_upset inverts one bit (taken modulo the register's width) of one copy for
   // part of the next cycle, and the harness then checks that only that copy changed, that
@@ -374,6 +395,13 @@ class Harness {
                         const uint32_t* copy_c, bool disagree);
   void dpi_voted_poll(int* target, int* index, int* copy, int* bit);
   void dpi_voted_glitch(int macro);
+  void dpi_wsp(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr, bool update_wr,
+               bool wso);
+  void dpi_core(int node, uint32_t core_si, bool core_shift, bool core_capture, uint32_t core_ce,
+                uint32_t core_in, uint32_t func_in, uint32_t func_out, uint32_t* core_so,
+                uint32_t* state_bits);
+  void dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]);
+  void dpi_wir_glitch(int node);
   void dpi_flight_in(bool m_tlast, uint32_t m_tkeep, bool pready, uint32_t prdata, bool pslverr);
   void dpi_flight_ready_moved() { ++tready_follows_valid_; }
   void dpi_flight_out(bool* s_tlast, uint32_t* s_tkeep, bool* psel, bool* penable, bool* pwrite,
@@ -523,6 +551,14 @@ class Harness {
   std::vector<std::function<void()>> cycle_hooks_;
 
   // Voted registers
+  // Core wrappers
+  std::vector<InterconnectFault> net_faults_;
+  uint32_t driver_value_ = 0;
+  uint32_t driver_set_ = 0;
+  bool driver_pending_ = false;
+  bool driver_toggle_ = false;
+  std::vector<std::pair<uint32_t, uint32_t>> func_samples_;
+
   int voted_target_ = VOTED_NONE;
   int voted_index_ = 0;
   VotedCopies voted_last_;
