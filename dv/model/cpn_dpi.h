@@ -49,18 +49,18 @@ void cpn_tb_scan(int node, const svBitVecVal* scan_in, svBit shift, svBit captur
 // Core wrappers. cpn_tb_wrapped gives the wrapped-node mask at time zero, before
 // cpn_tb_start. At every clk edge, for every node, cpn_tb_wsp comes first with host k's
 // wrapper serial port (wso tied low for a bare node), then for a wrapped node cpn_tb_core
-// with the wrapper's core side and the functional pins, which returns the core model's
-// scan-out (core_so) and the state bits s[0..4] for after the edge, then cpn_tb_scan with
-// the host's scan ports, whose scan_out is ignored for a wrapped node. cpn_tb_wrap_poll,
-// called after cpn_tb_cycle, gives the interconnect driver and four faults (packed
-// tb_fault_pkg::tb_net_fault_t, valid in bit 31) for after this edge. cpn_tb_wir_glitch
-// reports a pin of wrapper node that moved while a WIR copy was upset.
+// with the wrapper's core side and the functional pins, then cpn_tb_scan with the host's
+// scan ports, whose scan_out is ignored for a wrapped node. After cpn_tb_cycle,
+// cpn_tb_core_now gives each wrapped core model's scan-out (core_so) and state bits s[0..4]
+// for after the edge, and cpn_tb_wrap_poll the interconnect driver and four faults (packed
+// tb_fault_pkg::tb_net_fault_t, valid in bit 31). cpn_tb_wir_glitch reports a pin of
+// wrapper node that moved while a WIR copy was upset.
 void cpn_tb_wrapped(int mask_low, int mask_high);
 void cpn_tb_wsp(int node, svBit wsi, svBit select_wir, svBit shift_wr, svBit capture_wr,
                 svBit update_wr, svBit wso);
 void cpn_tb_core(int node, const svBitVecVal* core_si, svBit core_shift, svBit core_capture,
-                 const svBitVecVal* core_ce, int core_in, int func_in, int func_out,
-                 svBitVecVal* core_so, int* state_bits);
+                 const svBitVecVal* core_ce, int core_in, int func_in, int func_out);
+void cpn_tb_core_now(int node, svBitVecVal* core_so, int* state_bits);
 void cpn_tb_wrap_poll(int* driver, int* fault_0, int* fault_1, int* fault_2, int* fault_3);
 void cpn_tb_wir_glitch(int node);
 

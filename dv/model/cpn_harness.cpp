@@ -2,6 +2,8 @@
 
 #include "cpn_harness.h"
 
+#include "cpn_wrap_model.h"
+
 #include <arpa/inet.h>
 #include <fcntl.h>
 #include <netinet/in.h>
@@ -1436,24 +1438,30 @@ void Harness::dpi_wsp(int node, bool wsi, bool select_wir, bool shift_wr, bool c
 }
 
 void Harness::dpi_core(int node, uint32_t core_si, bool core_shift, bool core_capture,
-                       uint32_t core_ce, uint32_t core_in, uint32_t func_in, uint32_t func_out,
-                       uint32_t* core_so, uint32_t* state_bits) {
+                       uint32_t core_ce, uint32_t core_in, uint32_t func_in, uint32_t func_out) {
   scan_->core_pins(node, core_si, core_shift, core_capture, core_ce, cycle_);
-  *state_bits = scan_->core_io(node, core_in, cycle_);
+  scan_->core_io(node, core_in, cycle_);
   scan_->func_pins(node, func_in, func_out, cycle_);
-  *core_so = scan_->core_scan_out(node);
   if (static_cast<int>(func_samples_.size()) <= node) func_samples_.resize(node + 1);
   func_samples_[node] = {func_in, func_out};
+}
+
+void Harness::dpi_core_now(int node, uint32_t* core_so, uint32_t* state_bits) {
+  *core_so = scan_->core_scan_out(node);
+  *state_bits = scan_->core_state(node);
 }
 
 // Driver and faults for the cycle after this edge, each fault packed as tb_fault_pkg
 // takes it: valid 31, kind 19:18, node 17:12, bit 11:9, node2 8:3, bit2 2:0
 void Harness::dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]) {
+  check_interconnect();
   if (driver_pending_)
     driver_value_ = driver_set_;
   else if (driver_toggle_)
     driver_value_ ^= 0x1F;
   driver_pending_ = false;
+  driver_in_force_ = driver_value_;
+  faults_in_force_ = net_faults_;
   scan_->set_driver(driver_value_);
   *driver = driver_value_;
   for (int f = 0; f < 4; ++f) {
@@ -1467,6 +1475,48 @@ void Harness::dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]) {
                 static_cast<uint32_t>(fault.bit & 7) << 9 |
                 static_cast<uint32_t>(fault.other_node & 63) << 3 |
                 static_cast<uint32_t>(fault.other_bit & 7);
+  }
+}
+
+// The testbench's interconnect, checked against the map at every edge: the functional
+// inputs sampled before it follow from the outputs, the driver and the faults in force
+void Harness::check_interconnect() {
+  if (cfg_.wrapped == 0 || interconnect_failed_) return;
+  wrap::Interconnect map(cfg_.wrapped);
+  std::vector<wrap::NetFault> faults;
+  for (const InterconnectFault& fault : faults_in_force_) {
+    wrap::NetFault item;
+    item.kind = fault.kind == InterconnectFault::STUCK_0   ? wrap::NetFault::STUCK_AT_0
+                : fault.kind == InterconnectFault::STUCK_1 ? wrap::NetFault::STUCK_AT_1
+                                                           : wrap::NetFault::BRIDGE_AND;
+    item.node = fault.node;
+    item.bit = fault.bit;
+    item.node2 = fault.other_node;
+    item.bit2 = fault.other_bit;
+    faults.push_back(item);
+  }
+  map.set_faults(faults);
+  std::vector<uint32_t> func_out(64, 0);
+  for (int node : map.nodes()) func_out[node] = func_samples_[node].second;
+  for (int node : map.nodes()) {
+    const uint32_t want = map.func_in(func_out, driver_in_force_, node);
+    if (!check(func_samples_[node].first == want,
+               "interconnect: node %d func_in %02x in cycle %llu, expected %02x from the outputs "
+               "%s and driver %02x",
+               node, func_samples_[node].first, static_cast<unsigned long long>(cycle_), want,
+               [&] {
+                 std::string text;
+                 for (int k : map.nodes()) {
+                   char item[16];
+                   snprintf(item, sizeof item, "%s%d:%02x", text.empty() ? "" : " ", k, func_out[k]);
+                   text += item;
+                 }
+                 return text;
+               }().c_str(),
+               driver_in_force_)) {
+      interconnect_failed_ = true;
+      return;
+    }
   }
 }
 
@@ -1635,12 +1685,15 @@ void cpn_tb_wsp(int node, svBit wsi, svBit select_wir, svBit shift_wr, svBit cap
 }
 
 void cpn_tb_core(int node, const svBitVecVal* core_si, svBit core_shift, svBit core_capture,
-                 const svBitVecVal* core_ce, int core_in, int func_in, int func_out,
-                 svBitVecVal* core_so, int* state_bits) {
-  uint32_t so = 0, state = 0;
+                 const svBitVecVal* core_ce, int core_in, int func_in, int func_out) {
   harness().dpi_core(node, core_si[0], core_shift, core_capture, core_ce[0],
                      static_cast<uint32_t>(core_in), static_cast<uint32_t>(func_in),
-                     static_cast<uint32_t>(func_out), &so, &state);
+                     static_cast<uint32_t>(func_out));
+}
+
+void cpn_tb_core_now(int node, svBitVecVal* core_so, int* state_bits) {
+  uint32_t so = 0, state = 0;
+  harness().dpi_core_now(node, &so, &state);
   core_so[0] = so;
   *state_bits = static_cast<int>(state);
 }

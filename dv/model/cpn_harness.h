@@ -398,8 +398,8 @@ class Harness {
   void dpi_wsp(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr, bool update_wr,
                bool wso);
   void dpi_core(int node, uint32_t core_si, bool core_shift, bool core_capture, uint32_t core_ce,
-                uint32_t core_in, uint32_t func_in, uint32_t func_out, uint32_t* core_so,
-                uint32_t* state_bits);
+                uint32_t core_in, uint32_t func_in, uint32_t func_out);
+  void dpi_core_now(int node, uint32_t* core_so, uint32_t* state_bits);
   void dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]);
   void dpi_wir_glitch(int node);
   void dpi_flight_in(bool m_tlast, uint32_t m_tkeep, bool pready, uint32_t prdata, bool pslverr);
@@ -424,6 +424,7 @@ class Harness {
   void end_run();
   std::vector<uint32_t> build_words(const TxPacket& packet, TxRecord& record);
   void check_upset();
+  void check_interconnect();
   void apb_edge();
   void note_register_write(uint32_t address, uint32_t data, bool error);
   bool lbist_unsettled(const char* what);
@@ -558,6 +559,9 @@ class Harness {
   bool driver_pending_ = false;
   bool driver_toggle_ = false;
   std::vector<std::pair<uint32_t, uint32_t>> func_samples_;
+  uint32_t driver_in_force_ = 0;  // during the cycle before the coming edge
+  std::vector<InterconnectFault> faults_in_force_;
+  bool interconnect_failed_ = false;
 
   int voted_target_ = VOTED_NONE;
   int voted_index_ = 0;

@@ -137,7 +137,10 @@ module tb_top;
     input  bit [31:0] core_ce,
     input  int        core_in,
     input  int        func_in,
-    input  int        func_out,
+    input  int        func_out
+  );
+  import "DPI-C" function void cpn_tb_core_now(
+    input  int        node,
     output bit [31:0] core_so,
     output int        state_bits
   );
@@ -593,10 +596,7 @@ module tb_top;
         core_si_bits[WRAP_CHAINS-1:0] = core_si[k];
         core_ce_bits[WRAP_CHAINS-1:0] = core_ce[k];
         cpn_tb_core(k, core_si_bits, core_shift[k] === 1'b1, core_capture[k] === 1'b1,
-                    core_ce_bits, int'(core_in[k]), int'(func_in[k]), int'(func_out[k]),
-                    core_so_bits, state_word);
-        core_scan_out[k] <= core_so_bits[CHANNELS-1:0];
-        core_state[k] <= TB_WRAP_OUTPUTS'(state_word);
+                    core_ce_bits, int'(core_in[k]), int'(func_in[k]), int'(func_out[k]));
       end
       scan_in_bits = '0;
       scan_ce_bits = '0;
@@ -672,6 +672,16 @@ module tb_top;
 
     // Take the register to watch and any upset for the coming falling edge
     cpn_tb_voted_poll(voted_target, voted_index, upset_copy, upset_bit);
+
+    // Take the wrapped core models as the edge and the test left them, since a test can
+    // change a core model between the exchange above and this point
+    for (int k = 0; k < NODES; k++) begin
+      if (WRAPPED[k]) begin
+        cpn_tb_core_now(k, core_so_bits, state_word);
+        core_scan_out[k] <= core_so_bits[CHANNELS-1:0];
+        core_state[k] <= TB_WRAP_OUTPUTS'(state_word);
+      end
+    end
 
     // Take the interconnect driver and faults for the coming cycle
     cpn_tb_wrap_poll(driver_word, fault_word[0], fault_word[1], fault_word[2], fault_word[3]);
