@@ -273,7 +273,11 @@ module tb_top;
   logic             [TB_WRAP_INPUTS-1:0] func_in           [ NODES];
   logic             [TB_WRAP_INPUTS-1:0] core_in           [ NODES];
   logic             [TB_WRAP_OUTPUTS-1:0] core_out         [ NODES];
+  // Outputs 0 to 2 of a wrapped core run back to the node before, so the arrays form a loop
+  // although no bit depends on itself: core_out takes only core_in bits 0 to 4.
+  /* verilator lint_off UNOPTFLAT */
   logic             [TB_WRAP_OUTPUTS-1:0] func_out         [ NODES];
+  /* verilator lint_on UNOPTFLAT */
   logic             [TB_WRAP_OUTPUTS-1:0] core_state       [ NODES];
 
   // Interconnect driver and faults, set by the harness
