@@ -178,7 +178,8 @@ PNR_SIM_TESTS_flight := smoke:1 scan_config_upset:1 repair_root_upset:1 repair_s
   lbist_channels:1
 PNR_SIM_TIMEOUT ?= 5400
 PNR_SIM_SOURCES = $(abspath rtl/common/cpn_pkg.sv $(MACRO_SOURCES) dv/netlist/cpn_known_check.sv \
-  dv/tb/tb_cfg_pkg.sv dv/tb/tb_top.sv)
+  dv/tb/tb_cfg_pkg.sv dv/tb/tb_fault_pkg.sv dv/tb/tb_core_func.sv dv/tb/tb_interconnect.sv \
+  dv/tb/tb_top.sv)
 
 .PHONY: $(addprefix pnr-sim-,$(PNR_SIM_TOPS))
 
