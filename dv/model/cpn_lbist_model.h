@@ -70,10 +70,22 @@ class LbistSequence {
   int windows_ = 0;
 };
 
+// Wrapper around the core of a run. internal_chains of the core's channels are its own;
+// the WBR chains of a wrapped core take the two channels above them.
+struct LbistWrap {
+  bool wrapped = false;
+  int instruction = 0;          // decoded: WS_BYPASS, WS_CLAMP, WS_SAFE, WP_EXTEST or WP_INTEST
+  int internal_chains = 0;
+  uint32_t core_in = 0;         // inputs held through the run (WBR update stage or safe values)
+  std::vector<uint8_t> wbr;     // WBR shift stage, cell i, shifted as two chains under WP_INTEST
+};
+
 // Runs one host's whole sequence on a core, which is left as the run leaves it. Returns
-// the signature; windows gets the capture windows completed.
+// the signature; windows gets the capture windows completed. A wrapped core captures with
+// the held inputs, and its WBR is left in wrap->wbr.
 uint32_t lbist_run_core(CoreModel& core, const NodeConfig& node, int channels, int patterns,
-                        uint32_t seed, uint32_t misr_mask, int* windows = nullptr);
+                        uint32_t seed, uint32_t misr_mask, int* windows = nullptr,
+                        LbistWrap* wrap = nullptr);
 
 // One host's record of an LBIST packet
 struct LbistRecord {

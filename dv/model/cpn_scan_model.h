@@ -21,6 +21,44 @@ namespace cpn {
 constexpr int MAX_NODES = 64;
 constexpr int CAPTURE_MARGIN = 4;
 
+// Wrapper instructions (WIR opcodes); 8 to 15 are unlisted and decode as WS_BYPASS
+enum WrapperInstruction : int {
+  WS_BYPASS = 0,
+  WS_PRELOAD = 1,
+  WS_EXTEST = 2,
+  WS_INTEST = 3,
+  WS_CLAMP = 4,
+  WS_SAFE = 5,
+  WP_EXTEST = 6,
+  WP_INTEST = 7
+};
+constexpr int WIR_BITS = 4;
+constexpr int WIR_LOAD_LENGTH = WIR_BITS + 2;  // capture, four shifts, update
+constexpr int WIR_ROOT_GAP = 8;                 // root idle cycles after an instruction change
+constexpr int WIR_LOAD_DELAY = 3;               // end marker leaves the root in t, load from t + k + 3
+inline bool wir_listed(int opcode) { return opcode >= 0 && opcode <= WP_INTEST; }
+inline bool wir_serial(int opcode) {
+  return opcode == WS_PRELOAD || opcode == WS_EXTEST || opcode == WS_INTEST;
+}
+inline bool wir_parallel(int opcode) { return opcode == WP_EXTEST || opcode == WP_INTEST; }
+inline bool wir_test(int opcode) { return wir_serial(opcode) || wir_parallel(opcode); }
+inline bool wir_held(int opcode) { return opcode == WS_CLAMP || opcode == WS_SAFE; }
+inline bool wir_extest(int opcode) {
+  return opcode == WS_PRELOAD || opcode == WS_EXTEST || opcode == WP_EXTEST;
+}
+inline bool wir_intest(int opcode) { return opcode == WS_INTEST || opcode == WP_INTEST; }
+const char* wir_name(int opcode);
+
+// Wrapper of the testbench's wrapped cores: I = 8, O = 5, M = 2, internal chains on
+// channels 0 to channels - 3 and the WBR chains (7 and 6 cells) on the top two
+constexpr int WRAP_INPUTS = 8;
+constexpr int WRAP_OUTPUTS = 5;
+constexpr int WRAP_WBR_CHAINS = 2;
+constexpr int WRAP_CELLS = WRAP_INPUTS + WRAP_OUTPUTS;  // L of the WBR
+constexpr uint32_t WRAP_SAFE_INPUTS = 0x5Au;
+constexpr uint32_t WRAP_SAFE_OUTPUTS = 0x13u;
+constexpr int WRAP_MAX_FAULTS = 4;
+
 // One node record of a CONFIG packet
 struct NodeConfig {
   bool active = false;
@@ -32,6 +70,7 @@ struct NodeConfig {
   uint32_t capture_ce_mask = 0;
   bool compressed = false;
   int inputs = 1;  // d: 1, 2, 4 or 8
+  int instruction = WS_BYPASS;  // record word 1 bits 27:24, any value 0 to 15
   // I: warm-up frames of a compressed host
   int warmup() const { return compressed ? compress_warmup(inputs) : 0; }
   int slot_bits() const {
@@ -49,7 +88,7 @@ struct NetConfig {
   }
 };
 
-// CONFIG payload
+// CONFIG payload (the instruction goes into record word 1 bits 27:24)
 std::vector<uint32_t> config_payload(int frames, int frame_bits, bool clear_others,
                                      const std::vector<std::pair<int, NodeConfig>>& records);
 
@@ -66,6 +105,11 @@ class CoreModel {
   uint32_t scan_out() const;  // every channel as shown now
   void shift(uint32_t scan_in, uint32_t ce);
   void capture(uint32_t ce);
+  // Capture of a wrapped core: the capture above, then cell 0 of every chain c with its
+  // enable high XORed with core_in bit (c mod 8), the inputs sampled before the edge
+  void capture(uint32_t ce, uint32_t core_in, int internal_chains);
+  // s[0..4] of a wrapped core: cell 0 of internal chain (o mod internal_chains)
+  uint32_t core_state(int internal_chains) const;
   void add_fault(int channel, int cell, int value) { faults_.push_back({channel, cell, value}); }
   void clear_faults() { faults_.clear(); }
   void clear_state();
@@ -91,6 +135,46 @@ class CoreModel {
   uint64_t shift_count_ = 0;
 };
 
+// Wrapper of one wrapped node: WIR, WBY and the WBR shift (S) and update (U) stages
+struct WrapperState {
+  int wir = WS_BYPASS;        // update stage, the opcode as loaded (0 to 15)
+  int wir_shift = 0;          // shift stage
+  uint8_t wby = 0;
+  std::vector<uint8_t> shift = std::vector<uint8_t>(WRAP_CELLS, 0);   // S, cell i
+  std::vector<uint8_t> update = std::vector<uint8_t>(WRAP_CELLS, 0);  // U, cell i
+  WrapperState();
+  void reset();  // wrstn: WS_BYPASS, U at the safe values, WIR shift stage zero
+  int decoded() const { return wir_listed(wir) ? wir : WS_BYPASS; }
+  // Input and output bits of the update stage
+  uint32_t update_inputs() const;
+  uint32_t update_outputs() const;
+  // core_in and func_out under the instruction, from func_in and core_out
+  uint32_t core_in(uint32_t func_in) const;
+  uint32_t func_out(uint32_t core_out) const;
+};
+
+// Cells of WBR chain c (first cell, count) for the testbench wrapper
+std::pair<int, int> wbr_chain_cells(int chain);
+// Core function of a wrapped core: out[o] = in[o] ^ in[(o + 1) % 5] ^ s[o]
+uint32_t wrap_core_out(uint32_t core_in, uint32_t state);
+
+// Interconnect fault on the net (node, output bit), or a wired-AND bridge of two nets
+struct InterconnectFault {
+  enum Kind { STUCK_0, STUCK_1, BRIDGE };
+  Kind kind = STUCK_0;
+  int node = 0;
+  int bit = 0;
+  int other_node = 0;  // bridge only
+  int other_bit = 0;
+};
+
+// Interconnect of the wrapped nodes (ascending node order w_0 .. w_m-1): inputs 0 to 4 of
+// w_j from outputs 0 to 4 of w_j-1 (the driver for w_0), inputs 5 to 7 of w_j from
+// outputs 0 to 2 of w_j+1 (of w_0 for the last). func_out gives every node's outputs
+// (zero for a node not wrapped); returns func_in of every node.
+std::vector<uint32_t> interconnect_inputs(uint64_t wrapped, const std::vector<uint32_t>& func_out,
+                                          uint32_t driver, const std::vector<InterconnectFault>& faults);
+
 // One shift or capture window the model expects from a host, in order
 struct ExpectedScan {
   bool capture = false;
@@ -103,6 +187,17 @@ struct ExpectedScan {
   int gap = 0;  // G of the pattern: no word of the next pattern before G + 1 cycles
   bool lbist = false;  // the host's logic BIST run starts here
   bool last = false;   // shift L_k - 1: the chains are loaded after it
+  int instruction = WS_BYPASS;  // decoded instruction the host runs this shift or window under
+  bool wir_load = false;        // a WIR load of 6 cycles at the WSP (scan_in holds the new opcode,
+                                // out the opcode the wrapper is predicted to show)
+};
+
+// A failing shift the model predicted
+struct FailingShift {
+  uint32_t pattern = 0;
+  int node = 0;
+  int index = 0;
+  uint32_t xor_vector = 0;
 };
 
 struct LogEntry {
@@ -169,18 +264,81 @@ class ScanBench {
 
   // Link side, in acceptance order: true applied, false refused
   bool accept_stream(const std::vector<uint32_t>& payload);
+  // A CONFIG is refused (false, nothing changes) when partly sent pattern is pending, or a
+  // record has an unlisted instruction, a test instruction with C = 1, or a serial
+  // instruction with w other than 1 or compression on. An accepted CONFIG that changes
+  // the instruction of a node queues its WIR load at that host's WSP.
   bool accept_config(const std::vector<uint32_t>& payload);
+  // Why the last CONFIG was refused, empty when accepted
+  const std::string& config_refusal() const { return config_refusal_; }
+  // The last accepted CONFIG changed some instruction (the root keeps WIR_ROOT_GAP idle cycles)
+  bool config_changed_instruction() const { return instruction_changed_; }
   bool partial() const { return !pattern_bits_.empty(); }
   bool any_active() const;
   uint64_t sticky() const { return sticky_; }
-  void clear_sticky() { sticky_ = 0; }
-  void reset();  // rst_n
+  // A sticky-fail clear clears the sticky fails and the wrapper-error flags alike
+  void clear_sticky() {
+    sticky_ = 0;
+    wrapper_error_ = 0;
+  }
+  // rst_n: every node inactive at WS_BYPASS, every model wrapper reset (WS_BYPASS, U safe)
+  void reset();
   // NET_OWNER changed while a pattern was partly sent: the hosts abandon it
   void abort_pattern();
 
   // Pin side, every clk edge for every node; returns scan_out for after the edge
   uint32_t pins(int node, uint32_t scan_in, bool shift, bool capture, uint32_t ce,
                 uint64_t cycle);
+
+  // Core wrappers, pin side. The testbench gives its wrapped-node mask once at start. For a
+  // wrapped node, pins() takes the wrapper's WPP (the host's scan ports) and the pin-side
+  // core follows core_pins(). At every clk edge, for every node, call in this order:
+  // wsp_pins, then for a wrapped node core_pins, core_io and func_pins, then pins.
+  void set_wrapped(uint64_t mask);
+  uint64_t wrapped() const { return wrapped_; }
+  bool is_wrapped(int node) const { return (wrapped_ >> node) & 1; }
+  // Host k's WSP as sampled before the edge (wso is the wrapper's, sampled like scan_out);
+  // checks the WIR loads, serial shifts, update_wr and capture_wr against the model
+  void wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr, bool update_wr,
+                bool wso, uint64_t cycle);
+  // The wrapper's core side: shifts or captures the pin-side core (the capture without
+  // inputs) and returns its scan-out for after the edge
+  uint32_t core_pins(int node, uint32_t core_si, bool core_shift, bool core_capture, uint32_t core_ce,
+                     uint64_t cycle);
+  // core_in as sampled before the edge: completes the capture of core_pins in this cycle
+  // with the inputs, and returns s[0..4] for after the edge
+  uint32_t core_io(int node, uint32_t core_in, uint64_t cycle);
+  // Scan-out and s[0..4] of the pin-side core now (after core_pins and core_io)
+  uint32_t core_scan_out(int node) const { return pin_cores_[node].scan_out(); }
+  uint32_t core_state(int node) const;
+  // Functional pins of a wrapped node as sampled before the edge; held values are checked
+  // under WS_CLAMP, WS_SAFE and the test instructions, transparency under WS_BYPASS
+  void func_pins(int node, uint32_t func_in, uint32_t func_out, uint64_t cycle);
+
+  // Interconnect: the driver of w_0's inputs 0 to 4 and up to four faults, set in the
+  // model as in the testbench
+  void set_driver(uint32_t value) { driver_ = value & 0x1F; }
+  uint32_t driver() const { return driver_; }
+  void set_interconnect_faults(const std::vector<InterconnectFault>& faults) { faults_ = faults; }
+  const std::vector<InterconnectFault>& interconnect_faults() const { return faults_; }
+
+  // Core wrappers, model side
+  int instruction(int node) const { return config_.node[node].instruction; }  // in force
+  int loaded_instruction(int node) const { return hosts_[node].loaded_opcode; }
+  // The model's wrapper of a node; set_wrapper_wir mirrors a test that leaves the
+  // testbench's wrapper in another instruction (force on its WIR)
+  const WrapperState& wrapper(int node) const { return model_wrappers_[node]; }
+  void set_wrapper_wir(int node, int opcode);
+  // Sticky wrapper-error flags predicted by the readback, one bit per host
+  uint64_t wrapper_error() const { return wrapper_error_; }
+  // Functional outputs and core inputs the model's wrappers drive now
+  uint32_t predicted_func_out(int node) const;
+  uint32_t predicted_core_in(int node) const;
+  // Every failing shift predicted since the last reset_counters
+  const std::vector<FailingShift>& failing_shift_list() const { return failing_list_; }
+  uint64_t wir_loads_seen() const { return wir_loads_seen_; }
+  uint64_t serial_shifts_seen() const { return serial_shifts_seen_; }
+  uint64_t updates_seen() const { return updates_seen_; }
 
   // Egress side
   void on_fail_log(const std::vector<uint32_t>& payload, uint32_t max_words);
@@ -200,7 +358,7 @@ class ScanBench {
 
   // Logic BIST, link side. accept_lbist takes an LBIST from the network owner (the caller
   // checks the owner) and applies the refusal rules of the payload, of a partly sent
-  // pattern and of a run in progress. busy: 0 clear, 1 set, -1 either (two reasons meet).
+  // pattern, of a run in progress and of a host named under a serial instruction. busy: 0 clear, 1 set, -1 either (two reasons meet).
   struct LbistVerdict {
     bool refused = false;
     int busy = 0;
@@ -242,7 +400,9 @@ class ScanBench {
   size_t lbist_results_pending(bool mailbox) const;
   // Signature of a run at one host, from a copy of the model's core with unknown values
   // left out, under the configuration given or the one in force. Call it once the CONFIG
-  // before it has been accepted.
+  // before it has been accepted. A wrapped host runs under its instruction: held inputs
+  // under WS_CLAMP and WS_SAFE, WBR chains as shift registers under WP_INTEST, internal
+  // chains held under WP_EXTEST.
   uint32_t lbist_signature(int node, int patterns, uint32_t seed, uint32_t misr_mask) const;
   uint32_t lbist_signature(int node, const NodeConfig& node_config, int patterns, uint32_t seed,
                            uint32_t misr_mask) const;
@@ -316,6 +476,19 @@ class ScanBench {
     // Decompressor of a compressed host in the current pattern
     uint32_t decompressor = 0;
     std::vector<std::vector<uint8_t>> loaded;
+    // Wrapper serial port
+    int loaded_opcode = WS_BYPASS;  // opcode the host loaded last
+    int wir_step = -1;              // cycle within a WIR load at the pins, -1 outside
+    int wir_opcode = 0;
+    int wir_readback = 0;
+    int64_t wir_base = -1;          // first load cycle minus the node index, per CONFIG
+    uint64_t wir_end = 0;           // last cycle of the latest load
+    bool wir_done = false;
+    bool last_wsi = false;
+    bool update_seen = false;       // test window: update_wr seen, capture_wr next
+    uint64_t update_cycle = 0;
+    uint32_t core_ce_pending = 0;   // pin-side capture of this cycle, waiting for core_in
+    uint64_t core_cycle = UINT64_MAX;
   };
   struct PendingResult {
     bool resend = false;
@@ -337,6 +510,12 @@ class ScanBench {
   };
 
   void take_frames(bool pattern_complete);
+  // Model-side shift of one host under its instruction; returns the predicted scan-out
+  uint32_t model_shift(int node, uint32_t scan_in, uint32_t ce);
+  // Model-side capture window of a pattern at every active host, in absolute order
+  void model_windows();
+  std::vector<uint32_t> model_func_out() const;
+  void check_wrapper_pins(int node, uint64_t cycle);
   void compressed_frames(int node, size_t available);
   void finish_pattern();
   void report(const std::string& message);
@@ -393,6 +572,21 @@ class ScanBench {
   uint64_t lbist_runs_ = 0;
   uint64_t lbist_shifts_ = 0;
   uint64_t lbist_results_ = 0;
+
+  // Core wrappers
+  uint64_t wrapped_ = 0;
+  std::vector<WrapperState> model_wrappers_;
+  uint64_t wrapper_error_ = 0;
+  uint32_t driver_ = 0;
+  std::vector<InterconnectFault> faults_;
+  std::string config_refusal_;
+  bool instruction_changed_ = false;
+  uint32_t config_count_ = 0;
+  std::vector<FailingShift> failing_list_;
+  uint64_t wir_loads_seen_ = 0;
+  uint64_t serial_shifts_seen_ = 0;
+  uint64_t updates_seen_ = 0;
+  std::map<uint32_t, int64_t> wir_base_;  // per CONFIG: first WIR load cycle minus node index
 };
 
 }  // namespace cpn
