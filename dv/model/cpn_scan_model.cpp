@@ -36,7 +36,8 @@ std::vector<uint32_t> config_payload(int frames, int frame_bits, bool clear_othe
     const int inputs_log2 = std::max(0, compress_inputs_log2(record.inputs));
     words.push_back((static_cast<uint32_t>(record.length - 1) & 0xFFFF) |
                     ((static_cast<uint32_t>(record.capture - 1) & 0xF) << 16) |
-                    (record.compressed ? 1u << 20 : 0) | (static_cast<uint32_t>(inputs_log2) << 21));
+                    (record.compressed ? 1u << 20 : 0) | (static_cast<uint32_t>(inputs_log2) << 21) |
+                    ((static_cast<uint32_t>(record.instruction) & 0xF) << 24));
     words.push_back(record.capture_ce_mask);
   }
   return words;
@@ -115,6 +116,134 @@ void CoreModel::capture(uint32_t ce) {
     for (size_t i = 0; i < length; ++i) ring[i] = scratch_[i];
     head_[c] = 0;
   }
+}
+
+void CoreModel::capture(uint32_t ce, uint32_t core_in, int internal_chains) {
+  capture(ce);
+  xor_inputs(ce, core_in, internal_chains);
+}
+
+void CoreModel::xor_inputs(uint32_t ce, uint32_t core_in, int internal_chains) {
+  for (int c = 0; c < internal_chains && c < static_cast<int>(ring_.size()); ++c) {
+    if (!((ce >> c) & 1)) continue;
+    ring_[c][head_[c]] ^= static_cast<uint8_t>((core_in >> (c % WRAP_INPUTS)) & 1);
+  }
+}
+
+uint32_t CoreModel::core_state(int internal_chains) const {
+  uint32_t state = 0;
+  if (internal_chains <= 0) return 0;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) {
+    const int c = o % internal_chains;
+    if (c >= static_cast<int>(ring_.size())) continue;
+    state |= static_cast<uint32_t>(ring_[c][head_[c]]) << o;
+  }
+  return state;
+}
+
+// ---------------------------------------------------------------------------
+// Core wrapper of the testbench
+// ---------------------------------------------------------------------------
+
+const char* wir_name(int opcode) {
+  static const char* const names[] = {"WS_BYPASS", "WS_PRELOAD", "WS_EXTEST", "WS_INTEST",
+                                      "WS_CLAMP",  "WS_SAFE",    "WP_EXTEST", "WP_INTEST"};
+  return wir_listed(opcode) ? names[opcode] : "unlisted";
+}
+
+WrapperState::WrapperState() { reset(); }
+
+void WrapperState::reset() {
+  wir = WS_BYPASS;
+  wir_shift = 0;
+  for (int i = 0; i < WRAP_INPUTS; ++i) update[i] = (WRAP_SAFE_INPUTS >> i) & 1;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) update[WRAP_INPUTS + o] = (WRAP_SAFE_OUTPUTS >> o) & 1;
+}
+
+uint32_t WrapperState::update_inputs() const {
+  uint32_t bits = 0;
+  for (int i = 0; i < WRAP_INPUTS; ++i) bits |= static_cast<uint32_t>(update[i]) << i;
+  return bits;
+}
+
+uint32_t WrapperState::update_outputs() const {
+  uint32_t bits = 0;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) bits |= static_cast<uint32_t>(update[WRAP_INPUTS + o]) << o;
+  return bits;
+}
+
+uint32_t WrapperState::core_in(uint32_t func_in) const {
+  switch (decoded()) {
+    case WS_EXTEST:
+    case WP_EXTEST:
+    case WS_SAFE: return WRAP_SAFE_INPUTS;
+    case WS_INTEST:
+    case WP_INTEST:
+    case WS_CLAMP: return update_inputs();
+    default: return func_in & width_mask(WRAP_INPUTS);
+  }
+}
+
+uint32_t WrapperState::func_out(uint32_t core_out) const {
+  switch (decoded()) {
+    case WS_EXTEST:
+    case WP_EXTEST:
+    case WS_CLAMP: return update_outputs();
+    case WS_INTEST:
+    case WP_INTEST:
+    case WS_SAFE: return WRAP_SAFE_OUTPUTS;
+    default: return core_out & width_mask(WRAP_OUTPUTS);
+  }
+}
+
+std::pair<int, int> wbr_chain_cells(int chain) {
+  const int q = WRAP_CELLS / WRAP_WBR_CHAINS;
+  const int r = WRAP_CELLS % WRAP_WBR_CHAINS;
+  const int first = chain * q + std::min(chain, r);
+  return {first, chain < r ? q + 1 : q};
+}
+
+uint32_t wrap_core_out(uint32_t core_in, uint32_t state) {
+  uint32_t out = 0;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) {
+    const uint32_t bit = ((core_in >> o) ^ (core_in >> ((o + 1) % WRAP_OUTPUTS)) ^ (state >> o)) & 1;
+    out |= bit << o;
+  }
+  return out;
+}
+
+std::vector<uint32_t> interconnect_inputs(uint64_t wrapped, const std::vector<uint32_t>& func_out,
+                                          uint32_t driver, const std::vector<InterconnectFault>& faults) {
+  const int nodes = static_cast<int>(func_out.size());
+  std::vector<int> order;
+  for (int k = 0; k < nodes; ++k)
+    if ((wrapped >> k) & 1) order.push_back(k);
+
+  // Apply stuck-at faults, then bridges, to the nets
+  std::vector<uint32_t> net = func_out;
+  for (const InterconnectFault& fault : faults) {
+    if (fault.node < 0 || fault.node >= nodes) continue;
+    const uint32_t bit = 1u << fault.bit;
+    if (fault.kind == InterconnectFault::STUCK_0) net[fault.node] &= ~bit;
+    else if (fault.kind == InterconnectFault::STUCK_1) net[fault.node] |= bit;
+  }
+  for (const InterconnectFault& fault : faults) {
+    if (fault.kind != InterconnectFault::BRIDGE) continue;
+    if (fault.node < 0 || fault.node >= nodes || fault.other_node < 0 || fault.other_node >= nodes) continue;
+    const uint32_t both = (net[fault.node] >> fault.bit) & (net[fault.other_node] >> fault.other_bit) & 1;
+    net[fault.node] = (net[fault.node] & ~(1u << fault.bit)) | both << fault.bit;
+    net[fault.other_node] = (net[fault.other_node] & ~(1u << fault.other_bit)) | both << fault.other_bit;
+  }
+
+  // Link downstream on inputs 0 to 4 and upstream on inputs 5 to 7
+  std::vector<uint32_t> func_in(nodes, 0);
+  const int m = static_cast<int>(order.size());
+  for (int j = 0; j < m; ++j) {
+    const uint32_t down = j == 0 ? driver & 0x1F : net[order[j - 1]] & 0x1F;
+    const uint32_t up = (j < m - 1 ? net[order[j + 1]] : net[order[0]]) & 0x7;
+    func_in[order[j]] = down | up << 5;
+  }
+  return func_in;
 }
 
 // ---------------------------------------------------------------------------
@@ -299,6 +428,7 @@ ScanBench::ScanBench(int num_nodes, int bus_width, int channels, int log_depth, 
     pin_cores_.emplace_back(k, channels, 1);
   }
   hosts_.resize(num_nodes);
+  model_wrappers_.resize(num_nodes);
   reset();
 }
 
@@ -328,6 +458,12 @@ void ScanBench::reset() {
     hosts_[k].next_frame = -1;
     model_cores_[k] = pin_cores_[k];
   }
+  // wrstn takes every wrapper back to WS_BYPASS with U at the safe values
+  for (WrapperState& wrapper : model_wrappers_) wrapper.reset();
+  wrapper_error_ = 0;
+  wir_base_.clear();
+  config_refusal_.clear();
+  instruction_changed_ = false;
   run_active_ = false;
   abort_possible_ = false;
   route_mailbox_ = false;
@@ -391,7 +527,33 @@ bool ScanBench::any_active() const {
 }
 
 bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
-  if (partial()) return false;
+  config_refusal_.clear();
+  if (partial()) {
+    config_refusal_ = "a pattern is partly sent";
+    return false;
+  }
+  // Refuse the whole CONFIG on any record's instruction, whatever its node
+  for (size_t j = 0; 2 + 3 * j + 2 < payload.size(); ++j) {
+    const uint32_t w0 = payload[2 + 3 * j];
+    const uint32_t w1 = payload[3 + 3 * j];
+    const int opcode = static_cast<int>((w1 >> 24) & 0xF);
+    const int capture = static_cast<int>((w1 >> 16) & 0xF) + 1;
+    const int channels = static_cast<int>((w0 >> 10) & 0x1F) + 1;
+    const bool compressed = (w1 >> 20) & 1;
+    char text[160];
+    if (!wir_listed(opcode))
+      snprintf(text, sizeof text, "record %zu has the unlisted instruction %d", j, opcode);
+    else if (wir_test(opcode) && capture < 2)
+      snprintf(text, sizeof text, "record %zu has %s with C = 1", j, wir_name(opcode));
+    else if (wir_serial(opcode) && (channels != 1 || compressed))
+      snprintf(text, sizeof text, "record %zu has %s with w = %d%s", j, wir_name(opcode), channels,
+               compressed ? " and compression" : "");
+    else
+      continue;
+    config_refusal_ = text;
+    return false;
+  }
+  instruction_changed_ = false;
   if (payload.size() < 2) return true;
   NetConfig next = config_;
   next.frames = static_cast<int>(payload[0] & 0xFFFF) + 1;
@@ -414,6 +576,7 @@ bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
     record.capture_ce_mask = w2;
     record.compressed = (w1 >> 20) & 1;
     record.inputs = 1 << ((w1 >> 21) & 3);
+    record.instruction = static_cast<int>((w1 >> 24) & 0xF);
     next.node[node] = record;
     named[node] = true;
   }
@@ -422,6 +585,30 @@ bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
       if (!named[k]) next.node[k].active = false;
   config_ = next;
   for (auto& host : hosts_) host.next_frame = -1;
+
+  // Load the WIR of every node whose instruction changes, reading back the one it holds
+  for (int k = 0; k < num_nodes_; ++k) {
+    HostState& host = hosts_[k];
+    const int opcode = config_.node[k].instruction;
+    if (opcode == host.loaded_opcode) continue;
+    instruction_changed_ = true;
+    WrapperState& wrapper = model_wrappers_[k];
+    const int readback = is_wrapped(k) ? wrapper.wir : 0;
+    if (readback != host.loaded_opcode) wrapper_error_ |= 1ull << k;
+    ExpectedScan load;
+    load.wir_load = true;
+    load.pattern = config_count_;
+    load.scan_in = static_cast<uint32_t>(opcode);
+    load.out = static_cast<uint32_t>(readback);
+    load.instruction = opcode;
+    host.queue.push_back(load);
+    host.loaded_opcode = opcode;
+    if (is_wrapped(k)) {
+      wrapper.wir = opcode;
+      wrapper.wir_shift = opcode;
+    }
+  }
+  ++config_count_;
   return true;
 }
 
@@ -477,7 +664,8 @@ void ScanBench::take_frames(bool pattern_complete) {
       shift.index = node.length <= frames ? f - (frames - node.length) : node.length - frames + f;
       shift.scan_in = scan_in & channel_mask;
       shift.ce = width_mask(w) & channel_mask;
-      shift.out = model_cores_[k].scan_out();
+      shift.instruction = node.instruction;
+      shift.out = model_shift(k, shift.scan_in, shift.ce);
       shift.last = shift.index == node.length - 1;
       host.queue.push_back(shift);
 
@@ -486,6 +674,7 @@ void ScanBench::take_frames(bool pattern_complete) {
         uint32_t xor_vector = (shift.out ^ expect) & mask & width_mask(w) & channel_mask;
         if (xor_vector) {
           ++failing_shifts_;
+          failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
           sticky_ |= 1ull << k;
           HostLog& log = logs_[pattern_count_].hosts[k];
           if (static_cast<int>(log.entries.size()) < log_depth_) {
@@ -499,7 +688,6 @@ void ScanBench::take_frames(bool pattern_complete) {
           }
         }
       }
-      model_cores_[k].shift(shift.scan_in, shift.ce);
       ++host.next_frame;
     }
   }
@@ -548,7 +736,8 @@ void ScanBench::compressed_frames(int k, size_t available) {
     shift.index = u - warmup;
     shift.scan_in = decompress_channels(host.decompressor, 32) & width & channel_mask;
     shift.ce = width & channel_mask;
-    shift.out = model_cores_[k].scan_out();
+    shift.instruction = node.instruction;
+    shift.out = model_shift(k, shift.scan_in, shift.ce);
     shift.last = shift.index == node.length - 1;
     host.queue.push_back(shift);
 
@@ -558,6 +747,7 @@ void ScanBench::compressed_frames(int k, size_t available) {
       const uint8_t xor_vector = static_cast<uint8_t>((outputs ^ expect) & mask);
       if (xor_vector) {
         ++failing_shifts_;
+        failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
         sticky_ |= 1ull << k;
         HostLog& log = logs_[pattern_count_].hosts[k];
         if (static_cast<int>(log.entries.size()) < log_depth_) {
@@ -572,27 +762,31 @@ void ScanBench::compressed_frames(int k, size_t available) {
         }
       }
     }
-    model_cores_[k].shift(shift.scan_in, shift.ce);
   }
 }
 
 void ScanBench::finish_pattern() {
   const uint32_t channel_mask = width_mask(channels_);
   int max_capture = 0;
-  for (const NodeConfig& node : config_.node)
-    if (node.active) max_capture = std::max(max_capture, node.capture);
+  bool test = false;
+  for (const NodeConfig& node : config_.node) {
+    if (!node.active) continue;
+    max_capture = std::max(max_capture, node.capture);
+    test = test || wir_test(node.instruction);
+  }
   for (int k = 0; k < num_nodes_; ++k) {
     const NodeConfig& node = config_.node[k];
     if (!node.active) continue;
     ExpectedScan window;
     window.capture = true;
     window.pattern = pattern_count_;
-    window.capture_cycles = node.capture;
-    window.gap = max_capture + CAPTURE_MARGIN;
+    window.instruction = node.instruction;
+    window.capture_cycles = wir_test(node.instruction) ? node.capture - 1 : node.capture;
+    window.gap = max_capture + CAPTURE_MARGIN + (test ? num_nodes_ - 1 : 0);
     window.ce = node.capture_ce_mask & channel_mask;
     hosts_[k].queue.push_back(window);
-    for (int i = 0; i < node.capture; ++i) model_cores_[k].capture(window.ce);
   }
+  model_windows();
   for (auto& host : hosts_) host.next_frame = -1;
   pattern_bits_.clear();
   ++pattern_count_;
@@ -603,6 +797,10 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
   HostState& host = hosts_[node];
   CoreModel& core = pin_cores_[node];
   char text[256];
+  // A wrapped core follows core_pins, which has already acted on this edge
+  const bool wrapped = is_wrapped(node);
+  const uint32_t internal_mask = wrapped ? width_mask(channels_ - WRAP_WBR_CHAINS) : 0xFFFFFFFFu;
+  const uint32_t core_before = wrapped && host.core_cycle == cycle ? host.core_scan_before : core.scan_out();
 
   // Close a capture window that has ended
   if (host.window_open && !capture) {
@@ -626,6 +824,15 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
     bool at_marker = !host.queue.empty() && host.queue.front().lbist;
     if (!host.started && at_marker && shift) {
       host.started = true;
+      if (host.wir_done && cycle < host.wir_end + 4) {
+        snprintf(text, sizeof text,
+                 "lbist: host %d starts its run %lu cycles after its WIR load ended, the root gap "
+                 "allows no marker before cycle %lu",
+                 node, static_cast<unsigned long>(cycle - host.wir_end),
+                 static_cast<unsigned long>(host.wir_end + 4));
+        report(text);
+      }
+      host.wir_done = false;
       run_cycle(node, scan_in, shift, capture, ce, cycle);
       return core.scan_out();
     }
@@ -640,12 +847,15 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
 
   if (shift) {
     bool loaded = false;
-    if (host.queue.empty() || host.queue.front().capture || host.queue.front().lbist) {
+    if (host.queue.empty() || host.queue.front().capture || host.queue.front().lbist ||
+        host.queue.front().wir_load || wir_serial(host.queue.front().instruction)) {
       snprintf(text, sizeof text, "scan: host %d shifts with no shift expected (cycle %lu)%s", node,
                static_cast<unsigned long>(cycle),
-               host.queue.empty()               ? ""
-               : host.queue.front().lbist ? ", a logic BIST run was expected"
-                                          : ", a capture window was expected");
+               host.queue.empty()                  ? ""
+               : host.queue.front().lbist          ? ", a logic BIST run was expected"
+               : host.queue.front().wir_load       ? ", a WIR load was expected"
+               : host.queue.front().capture        ? ", a capture window was expected"
+                                                   : ", a serial shift on the WSP was expected");
       report(text);
     } else {
       const ExpectedScan& expected = host.queue.front();
@@ -658,14 +868,24 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
                  expected.ce, static_cast<unsigned long>(cycle));
         report(text);
       }
-      if (core.scan_out() != expected.out) {
+      if ((core_before & internal_mask) != (expected.out & internal_mask)) {
         snprintf(text, sizeof text,
                  "scan: core %d shows scan_out %08x at pattern %u shift %d, model %08x", node,
-                 core.scan_out(), expected.pattern, expected.index, expected.out);
+                 core_before & internal_mask, expected.pattern, expected.index,
+                 expected.out & internal_mask);
         report(text);
       }
       host.queue.pop_front();
     }
+    if (host.wir_done && cycle < host.wir_end + 4) {
+      snprintf(text, sizeof text,
+               "scan: host %d shifts %lu cycles after its WIR load ended, the root gap allows no "
+               "word before cycle %lu",
+               node, static_cast<unsigned long>(cycle - host.wir_end),
+               static_cast<unsigned long>(host.wir_end + 4));
+      report(text);
+    }
+    host.wir_done = false;
     // Check the quiet gap after the previous capture marker
     if (host.window_gap >= 0) {
       if (cycle < host.window_start + host.window_gap + 1) {
@@ -676,7 +896,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       }
       host.window_gap = -1;
     }
-    core.shift(scan_in, ce);
+    if (!wrapped) core.shift(scan_in, ce);
     if (loaded) {
       host.loaded.resize(core.channels());
       for (int c = 0; c < core.channels(); ++c) host.loaded[c] = core.chain(c);
@@ -687,6 +907,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
     scan_bits_seen_ += __builtin_popcount(ce);
     host.last_scan_in = scan_in;
   } else if (capture) {
+    uint64_t start_offset = 0;
     if (!host.window_open) {
       if (host.queue.empty() || !host.queue.front().capture) {
         snprintf(text, sizeof text, "scan: host %d opens a capture window with %s (cycle %lu)",
@@ -700,12 +921,29 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
         host.window_ce = ce;
       } else {
         const ExpectedScan& window = host.queue.front();
+        const bool test = wir_test(window.instruction);
         host.window_expected = window.capture_cycles;
         host.window_ce = window.ce;
         host.window_gap = window.gap;
+        if (test && !(host.update_cycle + 1 == cycle && updates_seen_ > 0)) {
+          snprintf(text, sizeof text,
+                   "scan: host %d opens its window under %s without update_wr alone in the cycle "
+                   "before (cycle %lu)",
+                   node, wir_name(window.instruction), static_cast<unsigned long>(cycle));
+          report(text);
+        }
+        if (host.wir_done && cycle < host.wir_end + 4 + (test ? 1 : 0)) {
+          snprintf(text, sizeof text,
+                   "scan: host %d opens a capture window %lu cycles after its WIR load ended",
+                   node, static_cast<unsigned long>(cycle - host.wir_end));
+          report(text);
+        }
+        host.wir_done = false;
 
-        // Every host sees the marker one cycle after the host before it
-        int64_t base = static_cast<int64_t>(cycle) - node;
+        // Every host sees the marker one cycle after the host before it, and one under a
+        // test instruction opens its window as node N - 1 would
+        int64_t base = static_cast<int64_t>(cycle) - (test ? num_nodes_ : node);
+        if (test) start_offset = static_cast<uint64_t>(num_nodes_ - node);
         auto known = window_base_.find(window.pattern);
         if (known == window_base_.end()) {
           window_base_[window.pattern] = base;
@@ -722,7 +960,8 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       }
       host.window_open = true;
       host.window_cycles = 0;
-      host.window_start = cycle;
+      // The gap counts from where the window of the pattern's marker would open at this host
+      host.window_start = cycle - start_offset;
     }
     if (ce != host.window_ce) {
       snprintf(text, sizeof text, "scan: host %d capture ce %08x, expected %08x (cycle %lu)", node,
@@ -730,7 +969,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       report(text);
     }
     ++host.window_cycles;
-    core.capture(ce);
+    if (!wrapped) core.capture(ce);
   } else {
     if (ce != 0 && !host.reported_ce) {
       snprintf(text, sizeof text, "scan: host %d scan_ce %08x outside shift and capture (cycle %lu)",
@@ -738,7 +977,8 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       report(text);
       host.reported_ce = true;
     }
-    if (scan_in != host.last_scan_in) {
+    const bool serial_low = wir_serial(host.pin_opcode) && scan_in == 0;
+    if (scan_in != host.last_scan_in && !serial_low) {
       snprintf(text, sizeof text, "scan: host %d scan_in changed to %08x without a shift (cycle %lu)",
                node, scan_in, static_cast<unsigned long>(cycle));
       report(text);
@@ -910,6 +1150,343 @@ std::string ScanBench::pending_text() const {
 }
 
 // ---------------------------------------------------------------------------
+// Core wrappers
+// ---------------------------------------------------------------------------
+
+void ScanBench::set_wrapped(uint64_t mask) {
+  wrapped_ = num_nodes_ >= 64 ? mask : mask & ((1ull << num_nodes_) - 1);
+}
+
+void ScanBench::set_wrapper_wir(int node, int opcode) { model_wrappers_[node].wir = opcode & 0xF; }
+
+uint32_t ScanBench::core_state(int node) const {
+  return pin_cores_[node].core_state(channels_ - WRAP_WBR_CHAINS);
+}
+
+// Functional outputs of every node from the model's wrappers and cores, with the
+// interconnect settled (a bridge can feed a net back into itself)
+std::vector<uint32_t> ScanBench::model_func_out() const {
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  std::vector<uint32_t> out(num_nodes_, 0), in(num_nodes_, 0);
+  if (wrapped_ == 0) return out;
+  for (int pass = 0; pass < 2 * num_nodes_ + 2; ++pass) {
+    std::vector<uint32_t> next(num_nodes_, 0);
+    for (int k = 0; k < num_nodes_; ++k) {
+      if (!is_wrapped(k)) continue;
+      const WrapperState& wrapper = model_wrappers_[k];
+      const uint32_t core_in = wrapper.core_in(in[k]);
+      next[k] = wrapper.func_out(wrap_core_out(core_in, model_cores_[k].core_state(internal)));
+    }
+    in = interconnect_inputs(wrapped_, next, driver_, faults_);
+    if (next == out && pass > 0) break;
+    out = next;
+  }
+  return out;
+}
+
+uint32_t ScanBench::predicted_func_out(int node) const { return model_func_out()[node]; }
+
+uint32_t ScanBench::predicted_core_in(int node) const {
+  const std::vector<uint32_t> in = interconnect_inputs(wrapped_, model_func_out(), driver_, faults_);
+  return model_wrappers_[node].core_in(in[node]);
+}
+
+uint32_t ScanBench::model_shift(int node, uint32_t scan_in, uint32_t ce) {
+  CoreModel& core = model_cores_[node];
+  const int opcode = config_.node[node].instruction;
+  if (!is_wrapped(node)) {
+    // A bare core under a serial instruction sees nothing, and its wso is tied low
+    if (wir_serial(opcode)) return 0;
+    const uint32_t out = core.scan_out();
+    core.shift(scan_in, ce);
+    return out;
+  }
+  WrapperState& wrapper = model_wrappers_[node];
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  const uint32_t internal_mask = width_mask(internal);
+
+  // Serial: the whole WBR between wsi and wso
+  if (wir_serial(opcode)) {
+    const uint32_t out = wrapper.shift[0];
+    for (int i = 0; i + 1 < WRAP_CELLS; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+    wrapper.shift[WRAP_CELLS - 1] = scan_in & 1;
+    return out;
+  }
+
+  // Internal chains on the low channels, WBR chains above them under a parallel instruction
+  uint32_t out = core.scan_out() & internal_mask;
+  if (opcode != WP_EXTEST) core.shift(scan_in & internal_mask, ce & internal_mask);
+  if (wir_parallel(opcode)) {
+    for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+      const auto [first, count] = wbr_chain_cells(c);
+      const int channel = internal + c;
+      out |= static_cast<uint32_t>(wrapper.shift[first]) << channel;
+      if (!((ce >> channel) & 1)) continue;
+      for (int i = first; i + 1 < first + count; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+      wrapper.shift[first + count - 1] = (scan_in >> channel) & 1;
+    }
+  }
+  return out;
+}
+
+// Every capture window of the pattern in absolute order from the capture marker leaving
+// the root (cycle 0): a host under a functional instruction captures in cycles k + 3 to
+// k + 2 + C_k, one under a test instruction updates in N + 2 and captures in N + 3 to
+// N + 1 + C_k. Wrapped cores capture with their inputs, so the interconnect is evaluated
+// before every edge.
+void ScanBench::model_windows() {
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  const uint32_t channel_mask = width_mask(channels_);
+  int last = 0;
+  for (int k = 0; k < num_nodes_; ++k) {
+    const NodeConfig& node = config_.node[k];
+    if (node.active) last = std::max(last, (wir_test(node.instruction) ? num_nodes_ + 1 : k + 2) + node.capture);
+  }
+  for (int u = 3; u <= last; ++u) {
+    const std::vector<uint32_t> func_out = model_func_out();
+    const std::vector<uint32_t> func_in = interconnect_inputs(wrapped_, func_out, driver_, faults_);
+    for (int k = 0; k < num_nodes_; ++k) {
+      const NodeConfig& node = config_.node[k];
+      if (!node.active) continue;
+      const int opcode = node.instruction;
+      const bool test = wir_test(opcode);
+      const int first = test ? num_nodes_ + 3 : k + 3;
+      const int final_cycle = test ? num_nodes_ + 1 + node.capture : k + 2 + node.capture;
+      const uint32_t ce = node.capture_ce_mask & channel_mask;
+      if (!is_wrapped(k)) {
+        if (u >= first && u <= final_cycle) model_cores_[k].capture(ce);
+        continue;
+      }
+      WrapperState& wrapper = model_wrappers_[k];
+      CoreModel& core = model_cores_[k];
+      const uint32_t core_in = wrapper.core_in(func_in[k]);
+      const uint32_t core_out = wrap_core_out(core_in, core.core_state(internal));
+
+      // Update alone, then the boundary's capture with the core's first
+      if (test && u == num_nodes_ + 2) wrapper.update = wrapper.shift;
+      if (test && u == first) {
+        for (int i = 0; i < WRAP_INPUTS; ++i)
+          wrapper.shift[i] = wir_extest(opcode) ? (func_in[k] >> i) & 1 : wrapper.update[i];
+        for (int o = 0; o < WRAP_OUTPUTS; ++o) wrapper.shift[WRAP_INPUTS + o] = (core_out >> o) & 1;
+      }
+      const bool core_clocked = !wir_extest(opcode);
+      if (core_clocked && u >= first && u <= final_cycle)
+        core.capture(ce & width_mask(internal), core_in, internal);
+    }
+  }
+}
+
+void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr,
+                         bool update_wr, bool wso, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  char text[256];
+  const unsigned long at = static_cast<unsigned long>(cycle);
+  if (static_cast<int>(shift_wr) + capture_wr + update_wr > 1) {
+    snprintf(text, sizeof text, "wsp: host %d raises more than one of shift_wr, capture_wr, update_wr (cycle %lu)",
+             node, at);
+    report(text);
+  }
+
+  // WIR load: capture, four shifts with the opcode LSB first, update, all with select_wir
+  if (host.wir_step >= 0 || (select_wir && !host.queue.empty() && host.queue.front().wir_load)) {
+    if (host.wir_step < 0) {
+      const ExpectedScan& load = host.queue.front();
+      host.wir_step = 0;
+      host.wir_opcode = static_cast<int>(load.scan_in);
+      host.wir_readback = static_cast<int>(load.out);
+      const int64_t base = static_cast<int64_t>(cycle) - node;
+      auto known = wir_base_.find(load.pattern);
+      if (known == wir_base_.end()) {
+        wir_base_[load.pattern] = base;
+        if (wir_base_.size() > 64) wir_base_.erase(wir_base_.begin());
+      } else if (known->second != base) {
+        snprintf(text, sizeof text,
+                 "wsp: host %d starts its WIR load in cycle %lu, %ld cycles off the one-cycle-per-node "
+                 "timing of other hosts",
+                 node, at, static_cast<long>(base - known->second));
+        report(text);
+      }
+      host.queue.pop_front();
+    }
+    const int step = host.wir_step;
+    const bool want_shift = step >= 1 && step <= WIR_BITS;
+    const bool want_wsi = want_shift ? (host.wir_opcode >> (step - 1)) & 1 : wsi;
+    if (!select_wir || capture_wr != (step == 0) || shift_wr != want_shift ||
+        update_wr != (step == WIR_LOAD_LENGTH - 1) || wsi != want_wsi) {
+      snprintf(text, sizeof text,
+               "wsp: host %d WIR load of %s cycle %d: select_wir %d capture_wr %d shift_wr %d update_wr %d "
+               "wsi %d (cycle %lu)",
+               node, wir_name(host.wir_opcode), step, select_wir, capture_wr, shift_wr, update_wr, wsi, at);
+      report(text);
+    }
+    if (want_shift && is_wrapped(node) && wso != (((host.wir_readback >> (step - 1)) & 1) != 0)) {
+      snprintf(text, sizeof text, "wsp: host %d WIR readback bit %d is %d, model %d (cycle %lu)", node,
+               step - 1, wso, (host.wir_readback >> (step - 1)) & 1, at);
+      report(text);
+    }
+    if (++host.wir_step == WIR_LOAD_LENGTH) {
+      host.wir_step = -1;
+      host.wir_end = cycle;
+      host.wir_done = true;
+      host.pin_opcode = host.wir_opcode;
+      ++wir_loads_seen_;
+    }
+    host.last_wsi = wsi;
+    return;
+  }
+  if (select_wir) {
+    snprintf(text, sizeof text, "wsp: host %d raises select_wir outside a WIR load (cycle %lu)", node, at);
+    report(text);
+  }
+
+  // Serial shift of channel 0 through the WSP
+  if (shift_wr) {
+    if (host.queue.empty() || host.queue.front().capture || host.queue.front().lbist ||
+        host.queue.front().wir_load || !wir_serial(host.queue.front().instruction)) {
+      snprintf(text, sizeof text, "wsp: host %d raises shift_wr with no serial shift expected (cycle %lu)",
+               node, at);
+      report(text);
+    } else {
+      const ExpectedScan& expected = host.queue.front();
+      if (wsi != ((expected.scan_in & 1) != 0)) {
+        snprintf(text, sizeof text, "wsp: host %d pattern %u serial shift %d: wsi %d, expected %u (cycle %lu)",
+                 node, expected.pattern, expected.index, wsi, expected.scan_in & 1, at);
+        report(text);
+      }
+      if (wso != ((expected.out & 1) != 0)) {
+        snprintf(text, sizeof text, "wsp: wrapper %d shows wso %d at pattern %u serial shift %d, model %u (cycle %lu)",
+                 node, wso, expected.pattern, expected.index, expected.out & 1, at);
+        report(text);
+      }
+      if (host.window_gap >= 0) {
+        if (cycle < host.window_start + host.window_gap + 1) {
+          snprintf(text, sizeof text, "wsp: host %d shifts %lu cycles after its capture window opened, gap G = %d",
+                   node, static_cast<unsigned long>(cycle - host.window_start), host.window_gap);
+          report(text);
+        }
+        host.window_gap = -1;
+      }
+      if (host.wir_done && cycle < host.wir_end + 4) {
+        snprintf(text, sizeof text, "wsp: host %d shifts %lu cycles after its WIR load ended, the root gap "
+                 "allows no word before %lu", node, static_cast<unsigned long>(cycle - host.wir_end),
+                 static_cast<unsigned long>(host.wir_end + 4));
+        report(text);
+      }
+      host.wir_done = false;
+      host.queue.pop_front();
+      ++serial_shifts_seen_;
+      ++shifts_seen_;
+      ++scan_bits_seen_;
+      if (shifts_seen_ == 1) first_shift_cycle_ = cycle;
+      last_shift_cycle_ = cycle;
+    }
+  } else if (wsi != host.last_wsi && !update_wr && !capture_wr) {
+    snprintf(text, sizeof text, "wsp: host %d wsi changed without a shift (cycle %lu)", node, at);
+    report(text);
+  }
+  host.last_wsi = wsi;
+
+  // Update alone in the cycle before the window's first capture
+  if (update_wr) {
+    const bool expected = !host.queue.empty() && host.queue.front().capture &&
+                          wir_test(host.queue.front().instruction) && !host.window_open;
+    if (!expected) {
+      snprintf(text, sizeof text, "wsp: host %d raises update_wr outside a test window (cycle %lu)", node, at);
+      report(text);
+    }
+    host.update_seen = true;
+    host.update_cycle = cycle;
+    ++updates_seen_;
+  }
+  if (capture_wr) {
+    const bool expected = host.update_seen && host.update_cycle + 1 == cycle;
+    if (!expected) {
+      snprintf(text, sizeof text, "wsp: host %d raises capture_wr not right after update_wr (cycle %lu)", node, at);
+      report(text);
+    }
+    host.update_seen = false;
+  }
+}
+
+uint32_t ScanBench::core_pins(int node, uint32_t core_si, bool core_shift, bool core_capture,
+                              uint32_t core_ce, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  CoreModel& core = pin_cores_[node];
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  const uint32_t internal_mask = width_mask(internal);
+  host.core_cycle = cycle;
+  host.core_state_before = core.core_state(internal);
+  host.core_scan_before = core.scan_out();
+  host.core_ce_pending = 0;
+  if (core_shift)
+    core.shift(core_si & internal_mask, core_ce & internal_mask);
+  else if (core_capture) {
+    core.capture(core_ce & internal_mask);
+    host.core_ce_pending = core_ce & internal_mask;
+  }
+  return core.scan_out() & internal_mask;
+}
+
+uint32_t ScanBench::core_io(int node, uint32_t core_in, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  CoreModel& core = pin_cores_[node];
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  host.core_in_seen = core_in;
+  if (host.core_cycle == cycle && host.core_ce_pending) {
+    // Complete the capture of core_pins in this cycle with the inputs sampled before the edge
+    core.xor_inputs(host.core_ce_pending, core_in, internal);
+    host.core_ce_pending = 0;
+  }
+  return core.core_state(internal);
+}
+
+void ScanBench::func_pins(int node, uint32_t func_in, uint32_t func_out, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  char text[256];
+  if (host.reported_func || !is_wrapped(node)) return;
+  const int opcode = wir_listed(host.pin_opcode) ? host.pin_opcode : WS_BYPASS;
+  const uint32_t in_mask = width_mask(WRAP_INPUTS);
+  const uint32_t out_mask = width_mask(WRAP_OUTPUTS);
+  const uint32_t core_in = host.core_cycle == cycle ? host.core_in_seen : 0;
+  const bool have_core = host.core_cycle == cycle;
+  std::string problem;
+  switch (opcode) {
+    case WS_BYPASS:
+    case WS_PRELOAD:
+      if (have_core && (core_in & in_mask) != (func_in & in_mask)) problem = "core_in differs from func_in";
+      else if (have_core && (func_out & out_mask) != wrap_core_out(core_in, host.core_state_before))
+        problem = "func_out differs from the core's outputs";
+      break;
+    case WS_SAFE:
+      if ((func_out & out_mask) != WRAP_SAFE_OUTPUTS) problem = "func_out is not the safe value";
+      else if (have_core && (core_in & in_mask) != WRAP_SAFE_INPUTS) problem = "core_in is not the safe value";
+      break;
+    case WS_CLAMP:
+      // The model's U is valid while the model runs the same instruction
+      if (config_.node[node].instruction == WS_CLAMP && host.queue.empty()) {
+        const WrapperState& wrapper = model_wrappers_[node];
+        if ((func_out & out_mask) != wrapper.update_outputs()) problem = "func_out is not the clamped value";
+        else if (have_core && (core_in & in_mask) != wrapper.update_inputs()) problem = "core_in is not the clamped value";
+      }
+      break;
+    case WS_INTEST:
+    case WP_INTEST:
+      if ((func_out & out_mask) != WRAP_SAFE_OUTPUTS) problem = "func_out is not the safe value";
+      break;
+    default:
+      if (have_core && (core_in & in_mask) != WRAP_SAFE_INPUTS) problem = "core_in is not the safe value";
+      break;
+  }
+  if (!problem.empty()) {
+    snprintf(text, sizeof text, "wrap: node %d under %s: %s (func_in %02x func_out %02x core_in %02x, cycle %lu)",
+             node, wir_name(opcode), problem.c_str(), func_in, func_out, core_in,
+             static_cast<unsigned long>(cycle));
+    report(text);
+    host.reported_func = true;
+  }
+}
+
+// ---------------------------------------------------------------------------
 // Logic BIST
 // ---------------------------------------------------------------------------
 
@@ -929,6 +1506,7 @@ ScanBench::LbistVerdict ScanBench::accept_lbist(const std::vector<uint32_t>& pay
     if (!((parsed.map >> k) & 1)) continue;
     if (k >= num_nodes_) reason = "the map names a host beyond the node count";
     else if (!config_.node[k].active) reason = "the map names an inactive host";
+    else if (wir_serial(config_.node[k].instruction)) reason = "the map names a host under a serial instruction";
   }
   if (run_active_) {
     verdict.refused = true;
@@ -1031,7 +1609,24 @@ uint32_t ScanBench::lbist_signature(int node, const NodeConfig& node_config, int
                                     uint32_t seed, uint32_t misr_mask) const {
   CoreModel core = model_cores_[node];
   core.set_unknown_channel(-1, 0);
-  return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask);
+  if (!is_wrapped(node)) return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask);
+  LbistWrap wrap = lbist_wrap(node, node_config.instruction);
+  return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask, nullptr, &wrap);
+}
+
+// The wrapper of a run: inputs held from the model's wrapper, or under WS_BYPASS taken from
+// the interconnect as the model's wrappers and cores drive it now
+LbistWrap ScanBench::lbist_wrap(int node, int opcode) const {
+  LbistWrap wrap;
+  wrap.wrapped = true;
+  wrap.instruction = wir_listed(opcode) ? opcode : WS_BYPASS;
+  wrap.internal_chains = channels_ - WRAP_WBR_CHAINS;
+  WrapperState wrapper = model_wrappers_[node];
+  wrapper.wir = wrap.instruction;
+  const std::vector<uint32_t> in = interconnect_inputs(wrapped_, model_func_out(), driver_, faults_);
+  wrap.core_in = wrapper.core_in(in[node]);
+  wrap.wbr = wrapper.shift;
+  return wrap;
 }
 
 // One cycle of a started run at one host. Returns false when the host has stopped at an
@@ -1044,6 +1639,10 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
   CoreModel& model = model_cores_[node];
   const LbistSequence::Kind want = sequence.kind();
   char text[256];
+  const bool wrapped = is_wrapped(node);
+  const int internal = wrapped ? channels_ - WRAP_WBR_CHAINS : channels_;
+  const uint32_t internal_mask = width_mask(internal);
+  const uint32_t pin_before = wrapped && host.core_cycle == cycle ? host.core_scan_before : pin.scan_out();
 
   // The first shift fixes the start of every armed host, one cycle per node
   if (sequence.cycle() == 0) {
@@ -1097,10 +1696,10 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
                  static_cast<unsigned long>(cycle));
         report(text);
       }
-      if (pin.scan_out() != model.scan_out()) {
+      if ((pin_before & internal_mask) != (model.scan_out() & internal_mask)) {
         snprintf(text, sizeof text,
                  "lbist: core %d shows scan_out %08x in run cycle %lu, model %08x", node,
-                 pin.scan_out(), at, model.scan_out());
+                 pin_before & internal_mask, at, model.scan_out() & internal_mask);
         report(text);
       }
       break;
@@ -1129,15 +1728,38 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
 
   // The pin-side core follows the pins, the model's core the run, and the MISR takes what
   // the pin-side core shows
-  const uint32_t sample = pin.scan_out();
-  if (shift)
-    pin.shift(scan_in, ce);
-  else if (capture)
-    pin.capture(ce);
-  if (want == LbistSequence::SHIFT)
-    model.shift(want_in, want_ce);
-  else if (want == LbistSequence::CAPTURE)
-    model.capture(want_ce);
+  uint32_t sample = pin_before;
+  if (!wrapped) {
+    if (shift)
+      pin.shift(scan_in, ce);
+    else if (capture)
+      pin.capture(ce);
+    if (want == LbistSequence::SHIFT)
+      model.shift(want_in, want_ce);
+    else if (want == LbistSequence::CAPTURE)
+      model.capture(want_ce);
+  } else {
+    // The WBR chains' part of the scan-out comes from the model's wrapper
+    const int opcode = config_.node[node].instruction;
+    WrapperState& wrapper = model_wrappers_[node];
+    sample &= internal_mask;
+    if (opcode == WP_INTEST && want == LbistSequence::SHIFT) {
+      for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+        const auto [first, count] = wbr_chain_cells(c);
+        const int channel = internal + c;
+        sample |= static_cast<uint32_t>(wrapper.shift[first]) << channel;
+        if (!((want_ce >> channel) & 1)) continue;
+        for (int i = first; i + 1 < first + count; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+        wrapper.shift[first + count - 1] = (want_in >> channel) & 1;
+      }
+    }
+    if (opcode != WP_EXTEST) {
+      if (want == LbistSequence::SHIFT)
+        model.shift(want_in & internal_mask, want_ce & internal_mask);
+      else if (want == LbistSequence::CAPTURE)
+        model.capture(want_ce & internal_mask, lbist_wrap(node, opcode).core_in, internal);
+    }
+  }
   if (shift) {
     host.last_scan_in = scan_in;
     run_.last_shift[node] = cycle;

@@ -108,6 +108,7 @@ class CoreModel {
   // Capture of a wrapped core: the capture above, then cell 0 of every chain c with its
   // enable high XORed with core_in bit (c mod 8), the inputs sampled before the edge
   void capture(uint32_t ce, uint32_t core_in, int internal_chains);
+  void xor_inputs(uint32_t ce, uint32_t core_in, int internal_chains);  // the second step alone
   // s[0..4] of a wrapped core: cell 0 of internal chain (o mod internal_chains)
   uint32_t core_state(int internal_chains) const;
   void add_fault(int channel, int cell, int value) { faults_.push_back({channel, cell, value}); }
@@ -489,6 +490,11 @@ class ScanBench {
     uint64_t update_cycle = 0;
     uint32_t core_ce_pending = 0;   // pin-side capture of this cycle, waiting for core_in
     uint64_t core_cycle = UINT64_MAX;
+    uint32_t core_state_before = 0;  // s before the edge of core_cycle
+    uint32_t core_in_seen = 0;       // core_in of core_cycle
+    uint32_t core_scan_before = 0;   // scan-out before the edge of core_cycle
+    int pin_opcode = WS_BYPASS;     // opcode in force at the pins (after the last load's update)
+    bool reported_func = false;
   };
   struct PendingResult {
     bool resend = false;
@@ -515,7 +521,7 @@ class ScanBench {
   // Model-side capture window of a pattern at every active host, in absolute order
   void model_windows();
   std::vector<uint32_t> model_func_out() const;
-  void check_wrapper_pins(int node, uint64_t cycle);
+  LbistWrap lbist_wrap(int node, int opcode) const;
   void compressed_frames(int node, size_t available);
   void finish_pattern();
   void report(const std::string& message);
