@@ -106,6 +106,29 @@ void command_run(std::istream& in) {
               sequence.total_cycles(), sequence.prpg(), sequence.shifts());
 }
 
+// wrun: a run on a wrapped core under an instruction, with held inputs and the WBR
+void command_wrun(std::istream& in) {
+  RunSpec spec = read_spec(in);
+  std::string inputs, wbr, preload;
+  int instruction = 0;
+  in >> instruction >> inputs >> wbr >> preload;
+  CoreModel core = make_core(spec);
+  const int internal = spec.channels - cpn::WRAP_WBR_CHAINS;
+  for (uint32_t word : hex_list(preload)) core.shift(word, low_mask(internal));
+  cpn::LbistWrap wrap;
+  wrap.wrapped = true;
+  wrap.instruction = instruction;
+  wrap.internal_chains = internal;
+  wrap.core_in = hex(inputs);
+  const uint32_t cells = hex(wbr);
+  for (int i = 0; i < cpn::WRAP_CELLS; ++i) wrap.wbr.push_back((cells >> i) & 1);
+  const uint32_t signature = cpn::lbist_run_core(core, spec.config(), spec.channels, spec.patterns, spec.seed,
+                                                 spec.misr_mask, nullptr, &wrap);
+  uint32_t after = 0;
+  for (int i = 0; i < cpn::WRAP_CELLS; ++i) after |= static_cast<uint32_t>(wrap.wbr[i]) << i;
+  std::printf("wrun %08x %04x\n", signature, after);
+}
+
 // pins: every cycle of the sequence as kind, scan_in, ce and whether it is sampled
 void command_pins(std::istream& in) {
   RunSpec spec = read_spec(in);
@@ -563,6 +586,8 @@ int main() {
         std::printf("cycles %" PRIu64 "\n", cpn::lbist_run_cycles(patterns, length, capture));
       } else if (command == "run") {
         command_run(in);
+      } else if (command == "wrun") {
+        command_wrun(in);
       } else if (command == "pins") {
         command_pins(in);
       } else if (command == "bench") {

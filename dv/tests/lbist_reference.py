@@ -602,3 +602,76 @@ def fail_log_payload(pattern, hosts, log_depth):
         for word_a, word_b in logged:
             words.extend((word_a, word_b))
     return words
+
+
+# Wrapped cores of the testbench
+
+WS_BYPASS, WS_PRELOAD, WS_EXTEST, WS_INTEST, WS_CLAMP, WS_SAFE, WP_EXTEST, WP_INTEST = range(8)
+WRAP_INPUTS = 8
+WRAP_OUTPUTS = 5
+WRAP_CELLS = WRAP_INPUTS + WRAP_OUTPUTS
+WRAP_WBR_CHAINS = 2
+WRAP_SAFE_INPUTS = 0x5A
+WRAP_SAFE_OUTPUTS = 0x13
+
+
+def wbr_chains(cells=WRAP_CELLS, chains=WRAP_WBR_CHAINS):
+    """(first cell, cell count) of each WBR chain, longer chains first"""
+    quotient, remainder = divmod(cells, chains)
+    result = []
+    first = 0
+    for chain in range(chains):
+        count = quotient + (1 if chain < remainder else 0)
+        result.append((first, count))
+        first += count
+    return result
+
+
+def held_core_inputs(instruction, update_inputs, func_in):
+    """Inputs the wrapper gives its core: the update stage under WS_CLAMP and the
+    INTEST instructions, the safe values under WS_SAFE and the EXTEST ones, the
+    live functional inputs otherwise"""
+    if instruction in (WS_CLAMP, WS_INTEST, WP_INTEST):
+        return update_inputs & 0xFF
+    if instruction in (WS_SAFE, WS_EXTEST, WP_EXTEST):
+        return WRAP_SAFE_INPUTS
+    return func_in & 0xFF
+
+
+def run_wrapped(seed, width, misr_mask, patterns, length, capture, ce_mask, core, internal,
+                instruction, core_inputs, wbr):
+    """One host's run on a wrapped core, cycle by cycle. core holds the internal
+    chains on channels 0 to internal - 1, and wbr the WBR shift stage, cell i.
+    Every capture XORs core input (c mod 8) into cell 0 of each clocked chain c.
+    Under WP_INTEST the WBR chains shift on channels internal and internal + 1 with
+    no update or capture; under WP_EXTEST the core is not clocked. Returns the
+    signature and the WBR after the run."""
+    chains = [list(wbr[first:first + count]) for first, count in wbr_chains()]
+    clocked = instruction != WP_EXTEST
+    state = seed & WORD
+    misr = 0
+    shift_ce = channel_mask(width)
+    internal_mask = channel_mask(internal)
+    for kind in run_schedule(patterns, length, capture):
+        if kind[0] == "shift":
+            scan_in = phase_shift(state, width)
+            sample = core.scan_out() & internal_mask
+            if instruction == WP_INTEST:
+                for index, cells in enumerate(chains):
+                    channel = internal + index
+                    sample |= cells[0] << channel
+                    if shift_ce >> channel & 1:
+                        cells.pop(0)
+                        cells.append(scan_in >> channel & 1)
+            if clocked:
+                core.shift(scan_in & internal_mask, shift_ce & internal_mask)
+            if kind[1] >= 1:
+                misr = misr_step(misr, misr_input(sample, misr_mask, width))
+            state = prpg_step(state)
+        elif kind[0] == "capture" and clocked:
+            mask = ce_mask & internal_mask
+            core.capture(mask)
+            for channel in range(internal):
+                if mask >> channel & 1 and core.chains[channel]:
+                    core.chains[channel][0] ^= core_inputs >> (channel % WRAP_INPUTS) & 1
+    return {"signature": misr, "wbr": [bit for cells in chains for bit in cells]}

@@ -958,6 +958,70 @@ def check_compress_generator(binary, rng, count):
     return check
 
 
+def check_wrapped(binary, rng, count):
+    """Runs on a wrapped core under each instruction that allows a run, with the
+    held inputs and the WBR of the reference"""
+    check = Check("wrapped")
+    instructions = (ref.WS_BYPASS, ref.WS_CLAMP, ref.WS_SAFE, ref.WP_EXTEST, ref.WP_INTEST)
+    cases = []
+    for index in range(count):
+        instruction = instructions[index % len(instructions)]
+        channels = rng.randint(3, 32)
+        internal = channels - 2
+        width = channels if instruction == ref.WP_INTEST or rng.random() < 0.5 else rng.randint(1, channels)
+        length = rng.randint(7, 40)
+        lengths = [rng.randint(1, length) for _ in range(channels)]
+        lengths[rng.randrange(internal)] = length
+        update_inputs = rng.getrandbits(8)
+        func_in = rng.getrandbits(8)
+        core_inputs = ref.held_core_inputs(instruction, update_inputs, func_in)
+        wbr = [rng.getrandbits(1) for _ in range(ref.WRAP_CELLS)]
+        case = {
+            "node": rng.randrange(64), "channels": channels, "internal": internal, "width": width,
+            "patterns": rng.randint(1, 12), "length": length, "capture": rng.randint(2, 6),
+            "ce": rng.choice((WORD, rng.getrandbits(32))), "seed": draw_seed(rng),
+            "mask": draw_mask(rng, width), "lengths": lengths, "instruction": instruction,
+            "inputs": core_inputs, "wbr": wbr,
+            "preload": [rng.getrandbits(32) for _ in range(rng.randint(0, length))],
+        }
+        cases.append(case)
+    commands = []
+    for case in cases:
+        wbr_word = sum(bit << i for i, bit in enumerate(case["wbr"]))
+        commands.append(
+            f"wrun {case['node']} {case['channels']} {case['width']} {case['patterns']} {case['length']} "
+            f"{case['capture']} {case['ce']:x} {case['seed']:x} {case['mask']:x} "
+            f"{','.join(str(n) for n in case['lengths'])} {case['instruction']} {case['inputs']:x} "
+            f"{wbr_word:x} {hex_list(case['preload'])}")
+    for number, (case, reply) in enumerate(zip(cases, driver(binary, commands))):
+        lengths = case["lengths"][:case["internal"]]
+        core = ref.core_from_preload(lengths, case["preload"], ref.model_capture(case["node"]))
+        want = ref.run_wrapped(case["seed"], case["width"], case["mask"], case["patterns"], case["length"],
+                               case["capture"], case["ce"], core, case["internal"], case["instruction"],
+                               case["inputs"], case["wbr"])
+        fields = reply.split()
+        if fields[0] != "wrun":
+            check.expect(False, f"case {number}: {reply}")
+            continue
+        wbr_word = sum(bit << i for i, bit in enumerate(want["wbr"]))
+        what = f"case {number} (instruction {case['instruction']}, w {case['width']} of {case['channels']})"
+        check.expect(int(fields[1], 16) == want["signature"],
+                     f"{what}: model signature {fields[1]}, expected {want['signature']:08x}")
+        check.expect(int(fields[2], 16) == wbr_word, f"{what}: model WBR {fields[2]}, expected {wbr_word:04x}")
+
+    # Held inputs do not depend on the live ones, and a run under WS_SAFE or WS_CLAMP
+    # gives one signature whatever the neighbours drive
+    for instruction in (ref.WS_SAFE, ref.WS_CLAMP):
+        values = {ref.held_core_inputs(instruction, 0xA5, rng.getrandbits(8)) for _ in range(8)}
+        check.expect(len(values) == 1, f"instruction {instruction}: held inputs follow func_in")
+    check.expect(ref.held_core_inputs(ref.WS_BYPASS, 0, 0x3C) == 0x3C, "WS_BYPASS does not pass func_in")
+    counts = {name: sum(c["instruction"] == value for c in cases)
+              for name, value in (("bypass", ref.WS_BYPASS), ("clamp", ref.WS_CLAMP), ("safe", ref.WS_SAFE),
+                                  ("wp_extest", ref.WP_EXTEST), ("wp_intest", ref.WP_INTEST))}
+    print(f"  wrapped: {len(cases)} runs, {counts}", flush=True)
+    return check
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--driver", required=True, help="model driver binary")
@@ -979,6 +1043,7 @@ def main():
         ("compress_cubes", lambda rng: check_compress_cubes(args.driver, rng, 300)),
         ("compress_generator", lambda rng: check_compress_generator(args.driver, rng, 150)),
         ("compress_bench", lambda rng: check_compress_bench(args.driver, rng, 200)),
+        ("wrapped", lambda rng: check_wrapped(args.driver, rng, 250)),
     )
     for index, (name, section) in enumerate(sections):
         if args.only and name not in args.only.split(","):
