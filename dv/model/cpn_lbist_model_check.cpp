@@ -129,6 +129,41 @@ void command_wrun(std::istream& in) {
   std::printf("wrun %08x %04x\n", signature, after);
 }
 
+// wseq: CONFIGs on a bench of wrapped nodes, with forced WIRs, sticky clears and resets.
+// Prints for each step whether it was applied, whether an instruction changed, every
+// node's loaded instruction and the wrapper-error flags.
+void command_wseq(std::istream& in) {
+  int nodes = 4;
+  std::string mask, step;
+  in >> nodes >> mask;
+  cpn::ScanBench bench(nodes, 32, 8, 8, [](const std::string&) {});
+  bench.set_wrapped(hex(mask));
+  std::string line = "wseq";
+  while (in >> step) {
+    std::vector<std::string> fields = split(step, ':');
+    bool applied = true;
+    if (fields.at(0) == "c") {
+      std::vector<uint32_t> words;
+      for (const std::string& word : split(fields.at(1), ',')) words.push_back(hex(word));
+      applied = bench.accept_config(words);
+    } else if (fields.at(0) == "f") {
+      bench.set_wrapper_wir(std::stoi(fields.at(1)), std::stoi(fields.at(2)));
+    } else if (fields.at(0) == "x") {
+      bench.clear_sticky();
+    } else if (fields.at(0) == "r") {
+      bench.reset();
+    }
+    char item[64];
+    std::snprintf(item, sizeof item, " %c:%d:", applied ? 'A' : 'R',
+                  applied && fields.at(0) == "c" && bench.config_changed_instruction() ? 1 : 0);
+    line += item;
+    for (int k = 0; k < nodes; ++k) line += "0123456789abcdef"[bench.loaded_instruction(k) & 0xF];
+    std::snprintf(item, sizeof item, ":%" PRIx64, bench.wrapper_error());
+    line += item;
+  }
+  std::printf("%s\n", line.c_str());
+}
+
 // pins: every cycle of the sequence as kind, scan_in, ce and whether it is sampled
 void command_pins(std::istream& in) {
   RunSpec spec = read_spec(in);
@@ -586,6 +621,8 @@ int main() {
         std::printf("cycles %" PRIu64 "\n", cpn::lbist_run_cycles(patterns, length, capture));
       } else if (command == "run") {
         command_run(in);
+      } else if (command == "wseq") {
+        command_wseq(in);
       } else if (command == "wrun") {
         command_wrun(in);
       } else if (command == "pins") {

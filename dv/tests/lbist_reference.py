@@ -568,7 +568,8 @@ def config_words(frames, frame_bits, clear_others, records):
                      | (int(record["compare"]) << 9) | (((record["channels"] - 1) & 0x1F) << 10)
                      | ((record["offset"] & 0x1FFF) << 16))
         words.append(((record["length"] - 1) & 0xFFFF) | (((record["capture"] - 1) & 0xF) << 16)
-                     | (int(record["compressed"]) << 20) | (log2 << 21))
+                     | (int(record["compressed"]) << 20) | (log2 << 21)
+                     | ((record.get("instruction", 0) & 0xF) << 24))
         words.append(record["ce"] & WORD)
     return words
 
@@ -675,3 +676,20 @@ def run_wrapped(seed, width, misr_mask, patterns, length, capture, ce_mask, core
                 if mask >> channel & 1 and core.chains[channel]:
                     core.chains[channel][0] ^= core_inputs >> (channel % WRAP_INPUTS) & 1
     return {"signature": misr, "wbr": [bit for cells in chains for bit in cells]}
+
+
+def config_refused(records):
+    """Whether the root refuses a CONFIG for its records' instructions: an unlisted
+    opcode, a test instruction with C = 1, or a serial instruction with w other
+    than 1 or compression on"""
+    for record in records:
+        instruction = record.get("instruction", 0)
+        if instruction > WP_INTEST:
+            return True
+        test = instruction in (WS_PRELOAD, WS_EXTEST, WS_INTEST, WP_EXTEST, WP_INTEST)
+        if test and record["capture"] < 2:
+            return True
+        serial = instruction in (WS_PRELOAD, WS_EXTEST, WS_INTEST)
+        if serial and (record["channels"] != 1 or record["compressed"]):
+            return True
+    return False

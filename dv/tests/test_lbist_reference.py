@@ -1022,6 +1022,79 @@ def check_wrapped(binary, rng, count):
     return check
 
 
+def check_instructions(binary, rng, count):
+    """CONFIG refusals for instructions, and the WIR loads and readback flags that the
+    model predicts, against a plain reading of the rules"""
+    check = Check("instructions")
+    commands = []
+    wants = []
+    for _ in range(count):
+        nodes = rng.choice((4, 8))
+        wrapped = rng.getrandbits(nodes)
+        loaded = [0] * nodes
+        held = [0] * nodes  # the WIR each wrapper holds
+        error = 0
+        steps = []
+        want = []
+        for _ in range(rng.randint(1, 6)):
+            kind = rng.random()
+            if kind < 0.15:
+                node = rng.randrange(nodes)
+                opcode = rng.randrange(8)
+                steps.append(f"f:{node}:{opcode}")
+                if wrapped >> node & 1:
+                    held[node] = opcode
+                want.append(f"A:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            if kind < 0.22:
+                steps.append("x")
+                error = 0
+                want.append(f"A:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            if kind < 0.27:
+                steps.append("r")
+                loaded = [0] * nodes
+                held = [0] * nodes
+                error = 0
+                want.append(f"A:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            records = []
+            for node in rng.sample(range(nodes), rng.randint(1, nodes)):
+                instruction = rng.choice((0, 1, 2, 3, 4, 5, 6, 7, rng.randint(8, 15)))
+                serial = instruction in (1, 2, 3)
+                channels = 1 if serial and rng.random() < 0.8 else rng.randint(1, 8)
+                records.append({"node": node, "active": rng.random() < 0.5, "compare": False,
+                                "channels": channels, "offset": 0, "length": rng.randint(1, 20),
+                                "capture": rng.randint(1, 4), "ce": 0xFF,
+                                "compressed": rng.random() < 0.1, "inputs": 1,
+                                "instruction": instruction})
+            words = ref.config_words(1, 32, rng.random() < 0.3, records)
+            steps.append("c:" + ",".join(f"{word:x}" for word in words))
+            if ref.config_refused(records):
+                want.append(f"R:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            changed = 0
+            for record in records:
+                node = record["node"]
+                if record["instruction"] == loaded[node]:
+                    continue
+                changed = 1
+                readback = held[node] if wrapped >> node & 1 else 0
+                if readback != loaded[node]:
+                    error |= 1 << node
+                loaded[node] = record["instruction"]
+                if wrapped >> node & 1:
+                    held[node] = record["instruction"]
+            want.append(f"A:{changed}:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+        commands.append(f"wseq {nodes} {wrapped:x} " + " ".join(steps))
+        wants.append("wseq " + " ".join(want))
+    refused = sum(w.count(" R:") for w in wants)
+    for number, (command, want, got) in enumerate(zip(commands, wants, driver(binary, commands))):
+        check.expect(got == want, f"case {number}: {command}\n    model    {got}\n    expected {want}")
+    print(f"  instructions: {count} sequences, {refused} CONFIGs refused", flush=True)
+    return check
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--driver", required=True, help="model driver binary")
@@ -1044,6 +1117,7 @@ def main():
         ("compress_generator", lambda rng: check_compress_generator(args.driver, rng, 150)),
         ("compress_bench", lambda rng: check_compress_bench(args.driver, rng, 200)),
         ("wrapped", lambda rng: check_wrapped(args.driver, rng, 250)),
+        ("instructions", lambda rng: check_instructions(args.driver, rng, 300)),
     )
     for index, (name, section) in enumerate(sections):
         if args.only and name not in args.only.split(","):
