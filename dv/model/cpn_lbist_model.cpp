@@ -105,55 +105,58 @@ void LbistSequence::step(uint32_t scan_out) {
   ++cycle_;
 }
 
-uint32_t lbist_run_core(CoreModel& core, const NodeConfig& node, int channels, int patterns,
-                        uint32_t seed, uint32_t misr_mask, int* windows, LbistWrap* wrap) {
-  LbistSequence sequence(node, channels, patterns, seed, misr_mask);
+void lbist_core_step(LbistSequence& sequence, CoreModel& core, int channels, LbistWrap* wrap) {
   const bool wrapped = wrap && wrap->wrapped;
   const int internal = wrapped ? wrap->internal_chains : channels;
   const uint32_t internal_mask = low_mask(internal);
   const int opcode = wrapped ? wrap->instruction : 0;
   const bool core_clocked = opcode != WP_EXTEST;
-  const bool wbr_shifted = opcode == WP_INTEST;
   if (wrapped && wrap->wbr.size() < static_cast<size_t>(WRAP_CELLS)) wrap->wbr.resize(WRAP_CELLS, 0);
-  while (sequence.kind() != LbistSequence::DONE) {
-    switch (sequence.kind()) {
-      case LbistSequence::SHIFT: {
-        uint32_t in = sequence.scan_in();
-        uint32_t ce = sequence.ce();
-        if (!wrapped) {
-          sequence.step(core.scan_out());
-          core.shift(in, ce);
-          break;
-        }
-        // Internal chains on the low channels; under WP_INTEST each WBR chain is a shift
-        // register of its own length on the channel above them
-        uint32_t out = core.scan_out() & internal_mask;
-        if (wbr_shifted) {
-          for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
-            const auto [first, count] = wbr_chain_cells(c);
-            const int channel = internal + c;
-            out |= static_cast<uint32_t>(wrap->wbr[first]) << channel;
-            if (!((ce >> channel) & 1)) continue;
-            for (int i = first; i + 1 < first + count; ++i) wrap->wbr[i] = wrap->wbr[i + 1];
-            wrap->wbr[first + count - 1] = (in >> channel) & 1;
-          }
-        }
-        sequence.step(out);
-        if (core_clocked) core.shift(in & internal_mask, ce & internal_mask);
+  switch (sequence.kind()) {
+    case LbistSequence::SHIFT: {
+      const uint32_t in = sequence.scan_in();
+      const uint32_t ce = sequence.ce();
+      if (!wrapped) {
+        sequence.step(core.scan_out());
+        core.shift(in, ce);
         break;
       }
-      case LbistSequence::CAPTURE:
-        if (!wrapped)
-          core.capture(sequence.ce());
-        else if (core_clocked)
-          core.capture(sequence.ce() & internal_mask, wrap->core_in, internal);
-        sequence.step(0);
-        break;
-      default:
-        sequence.step(0);
-        break;
+      // Internal chains on the low channels; under WP_INTEST each WBR chain is a shift
+      // register of its own length on the channel above them
+      uint32_t out = core.scan_out() & internal_mask;
+      if (opcode == WP_INTEST) {
+        for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+          const auto [first, count] = wbr_chain_cells(c);
+          const int channel = internal + c;
+          out |= static_cast<uint32_t>(wrap->wbr[first]) << channel;
+          if (!((ce >> channel) & 1)) continue;
+          for (int i = first; i + 1 < first + count; ++i) wrap->wbr[i] = wrap->wbr[i + 1];
+          wrap->wbr[first + count - 1] = (in >> channel) & 1;
+        }
+      }
+      sequence.step(out);
+      if (core_clocked) core.shift(in & internal_mask, ce & internal_mask);
+      break;
     }
+    case LbistSequence::CAPTURE:
+      if (!wrapped)
+        core.capture(sequence.ce());
+      else if (core_clocked)
+        core.capture(sequence.ce() & internal_mask, wrap->core_in, internal);
+      sequence.step(0);
+      break;
+    case LbistSequence::DONE:
+      break;
+    default:
+      sequence.step(0);
+      break;
   }
+}
+
+uint32_t lbist_run_core(CoreModel& core, const NodeConfig& node, int channels, int patterns,
+                        uint32_t seed, uint32_t misr_mask, int* windows, LbistWrap* wrap) {
+  LbistSequence sequence(node, channels, patterns, seed, misr_mask);
+  while (sequence.kind() != LbistSequence::DONE) lbist_core_step(sequence, core, channels, wrap);
   if (windows) *windows = sequence.windows_done();
   return sequence.misr();
 }

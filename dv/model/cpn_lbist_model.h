@@ -80,6 +80,10 @@ struct LbistWrap {
   std::vector<uint8_t> wbr;     // WBR shift stage, cell i, shifted as two chains under WP_INTEST
 };
 
+// One cycle of a host's run on its core (and wrapper): the sequence's current cycle, then
+// the step to the next
+void lbist_core_step(LbistSequence& sequence, CoreModel& core, int channels, LbistWrap* wrap = nullptr);
+
 // Runs one host's whole sequence on a core, which is left as the run leaves it. Returns
 // the signature; windows gets the capture windows completed. A wrapped core captures with
 // the held inputs, and its WBR is left in wrap->wbr.

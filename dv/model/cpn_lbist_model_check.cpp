@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <functional>
 #include <iostream>
+#include <map>
 #include <random>
 #include <sstream>
 #include <string>
@@ -162,6 +163,349 @@ void command_wseq(std::istream& in) {
     line += item;
   }
   std::printf("%s\n", line.c_str());
+}
+
+// ---------------------------------------------------------------------------
+// Wrapped hosts at the pins
+// ---------------------------------------------------------------------------
+
+// The testbench wrapper at the pins, written from the tables of Core wrapper
+struct PinWrapper {
+  int wir = 0, wir_shift = 0;
+  int wby = 0;
+  uint8_t s[cpn::WRAP_CELLS] = {};
+  uint8_t u[cpn::WRAP_CELLS] = {};
+  int internal = 6;
+
+  void reset() {
+    wir = 0;
+    wir_shift = 0;
+    for (int i = 0; i < cpn::WRAP_CELLS; ++i)
+      u[i] = i < 8 ? (0x5A >> i) & 1 : (0x13 >> (i - 8)) & 1;
+  }
+  int op() const { return wir <= 7 ? wir : 0; }
+  bool serial() const { return op() >= 1 && op() <= 3; }
+  bool parallel() const { return op() == 6 || op() == 7; }
+  bool test() const { return serial() || parallel(); }
+  uint32_t u_in() const {
+    uint32_t v = 0;
+    for (int i = 0; i < 8; ++i) v |= static_cast<uint32_t>(u[i]) << i;
+    return v;
+  }
+  uint32_t u_out() const {
+    uint32_t v = 0;
+    for (int o = 0; o < 5; ++o) v |= static_cast<uint32_t>(u[8 + o]) << o;
+    return v;
+  }
+  uint32_t core_in(uint32_t func_in) const {
+    switch (op()) {
+      case 0: case 1: return func_in & 0xFF;
+      case 2: case 5: case 6: return 0x5A;
+      default: return u_in();
+    }
+  }
+  uint32_t func_out(uint32_t core_out) const {
+    switch (op()) {
+      case 0: case 1: return core_out & 0x1F;
+      case 2: case 4: case 6: return u_out();
+      default: return 0x13;
+    }
+  }
+  bool core_shift(bool wp_shift) const { return (op() == 0 || op() == 4 || op() == 5 || op() == 7) && wp_shift; }
+  bool core_capture(bool wp_capture) const { return (op() == 0 || op() == 3 || op() == 4 || op() == 5 || op() == 7) && wp_capture; }
+  // Chain 0 holds cells 0 to 6, chain 1 cells 7 to 12
+  uint32_t wbr_so() const { return parallel() ? (static_cast<uint32_t>(s[0]) << internal) | (static_cast<uint32_t>(s[7]) << (internal + 1)) : 0; }
+  bool wso(bool select_wir) const { return select_wir ? wir_shift & 1 : serial() ? s[0] : wby; }
+
+  void edge(bool wsi, bool select_wir, bool shift_wr, bool capture_wr, bool update_wr, uint32_t wp_si,
+            bool wp_shift, uint32_t wp_ce, uint32_t func_in, uint32_t core_out) {
+    if (select_wir) {
+      if (capture_wr) wir_shift = wir;
+      if (shift_wr) wir_shift = (wir_shift >> 1) | (wsi ? 8 : 0);
+      if (update_wr) wir = wir_shift;
+      return;
+    }
+    if (!serial()) {
+      if (shift_wr) wby = wsi;
+      if (capture_wr) wby = 0;
+    }
+    if (serial() && shift_wr) {
+      for (int i = 0; i + 1 < cpn::WRAP_CELLS; ++i) s[i] = s[i + 1];
+      s[cpn::WRAP_CELLS - 1] = wsi;
+    }
+    if (parallel() && wp_shift) {
+      const int bounds[2][2] = {{0, 7}, {7, 13}};
+      for (int c = 0; c < 2; ++c) {
+        if (!((wp_ce >> (internal + c)) & 1)) continue;
+        for (int i = bounds[c][0]; i + 1 < bounds[c][1]; ++i) s[i] = s[i + 1];
+        s[bounds[c][1] - 1] = (wp_si >> (internal + c)) & 1;
+      }
+    }
+    if (test() && capture_wr) {
+      const bool extest = op() == 1 || op() == 2 || op() == 6;
+      for (int i = 0; i < 8; ++i) s[i] = extest ? (func_in >> i) & 1 : u[i];
+      for (int o = 0; o < 5; ++o) s[8 + o] = (core_out >> o) & 1;
+    }
+    if (test() && update_wr)
+      for (int i = 0; i < cpn::WRAP_CELLS; ++i) u[i] = s[i];
+  }
+};
+
+struct HostDrive {
+  bool set = false;
+  bool wsi = false, select_wir = false, shift_wr = false, capture_wr = false, update_wr = false;
+  uint32_t scan_in = 0;
+  bool shift = false, capture = false;
+  uint32_t ce = 0;
+};
+
+// wflow: CONFIGs and patterns through hosts that follow the specification's timing cycle by
+// cycle, around testbench wrappers at the pins; the model checks every pin. Prints the
+// model's reports, the WIR loads, serial shifts and updates it saw, and whether the pin
+// wrappers and cores end as the model's.
+void command_wflow(std::istream& in) {
+  int nodes = 4, seed = 1, mode = 0;
+  std::string mask_text;
+  in >> nodes >> mask_text >> seed >> mode;
+  const uint64_t mask = std::stoull(mask_text, nullptr, 16);
+  const int channels = 8, internal = channels - 2, frame_bits = 32;
+  std::vector<std::string> reports;
+  cpn::ScanBench bench(nodes, frame_bits, channels, 8, [&](const std::string& m) { reports.push_back(m); });
+  bench.set_wrapped(mask);
+  std::mt19937_64 rng(static_cast<uint64_t>(seed));
+  for (int k = 0; k < nodes; ++k)
+    for (int c = 0; c < internal; ++c) bench.set_chain_length(k, c, 3 + static_cast<int>(rng() % 6));
+
+  // Steps: a CONFIG (records per node: instruction) followed by patterns
+  std::vector<std::map<uint64_t, HostDrive>> drive(nodes);
+  uint64_t root = 10;
+  int last_capture = 0;
+  // Instruction of each active node; every other node inactive at WS_BYPASS
+  auto send_config = [&](const std::map<int, int>& instructions, int capture) {
+    std::vector<std::pair<int, NodeConfig>> records;
+    int offset = 0;
+    for (const auto& [k, instruction] : instructions) {
+      NodeConfig record;
+      record.active = true;
+      record.instruction = instruction;
+      const bool serial = cpn::wir_serial(record.instruction);
+      record.channels = serial ? 1 : cpn::wir_parallel(instruction) || nodes <= 4 ? channels : 4;
+      record.length = serial ? cpn::WRAP_CELLS : 9;
+      record.capture = capture;
+      record.capture_ce_mask = 0xFF;
+      record.slot_offset = offset;
+      offset += record.channels;
+      records.push_back({k, record});
+    }
+    last_capture = capture;
+    std::vector<uint32_t> payload = cpn::config_payload(nodes > 4 ? nodes : 16, frame_bits, true, records);
+    std::vector<int> before(nodes), after(nodes, 0);
+    for (int k = 0; k < nodes; ++k) before[k] = bench.loaded_instruction(k);
+    for (const auto& [k, instruction] : instructions) after[k] = instruction;
+    if (!bench.accept_config(payload)) {
+      reports.push_back("config refused: " + bench.config_refusal());
+      return;
+    }
+    root += payload.size();  // the records go down the chain
+    const uint64_t end = root;
+    bool changed = false;
+    for (int k = 0; k < nodes; ++k) {
+      if (after[k] == before[k]) continue;
+      changed = true;
+      const uint64_t late = mode == 4 && k == nodes - 1 ? 1 : 0;
+      for (int step = 0; step < cpn::WIR_LOAD_LENGTH; ++step) {
+        HostDrive& d = drive[k][end + k + 3 + step + late];
+        d.set = true;
+        d.select_wir = true;
+        d.capture_wr = step == 0;
+        d.shift_wr = step >= 1 && step <= 4;
+        d.update_wr = step == 5;
+        d.wsi = d.shift_wr && ((after[k] >> (step - 1)) & 1);
+      }
+    }
+    root = end + (changed ? 9 : 1);
+  };
+  auto send_pattern = [&]() {
+    const cpn::NetConfig& config = bench.config();
+    const int frames = config.frames;
+    std::vector<uint32_t> words(frames);
+    for (uint32_t& word : words) word = static_cast<uint32_t>(rng());
+    bench.accept_stream(words);
+    bool test = false;
+    int max_capture = 0;
+    for (int k = 0; k < nodes; ++k) {
+      const NodeConfig& node = config.node[k];
+      if (!node.active) continue;
+      test = test || cpn::wir_test(node.instruction);
+      max_capture = std::max(max_capture, node.capture);
+      const bool serial = cpn::wir_serial(node.instruction);
+      for (int f = frames - node.length; f < frames; ++f) {
+        HostDrive& d = drive[k][root + f + k + 3];
+        d.set = true;
+        const uint32_t bits = (words[f] >> node.slot_offset) & low_mask(node.channels);
+        if (serial) {
+          d.shift_wr = true;
+          d.wsi = bits & 1;
+        } else {
+          d.shift = true;
+          d.scan_in = bits;
+          d.ce = low_mask(node.channels);
+        }
+      }
+    }
+    const uint64_t marker = root + frames;
+    for (int k = 0; k < nodes; ++k) {
+      const NodeConfig& node = config.node[k];
+      if (!node.active) continue;
+      if (cpn::wir_test(node.instruction)) {
+        HostDrive& update = drive[k][marker + nodes + 2 + (mode == 3 && k == 0 ? 1 : 0)];
+        update.set = true;
+        update.update_wr = true;
+        for (int i = 0; i < node.capture - 1; ++i) {
+          HostDrive& d = drive[k][marker + nodes + 3 + i];
+          d.set = true;
+          d.capture_wr = i == 0;
+          d.capture = true;
+          d.ce = node.capture_ce_mask;
+        }
+      } else {
+        for (int i = 0; i < node.capture; ++i) {
+          HostDrive& d = drive[k][marker + k + 3 + i];
+          d.set = true;
+          d.capture = true;
+          d.ce = node.capture_ce_mask;
+        }
+      }
+    }
+    root = marker + max_capture + cpn::CAPTURE_MARGIN + (test ? nodes - 1 : 0) + 1;
+  };
+
+  // Faults on the interconnect: mode 1 in the model only, mode 2 in both
+  std::vector<cpn::InterconnectFault> faults;
+  std::vector<int> order;
+  for (int k = 0; k < nodes; ++k)
+    if ((mask >> k) & 1) order.push_back(k);
+  if ((mode == 1 || mode == 2) && order.size() >= 3) {
+    cpn::InterconnectFault stuck;
+    stuck.kind = cpn::InterconnectFault::STUCK_1;
+    stuck.node = order[0];
+    stuck.bit = 1;
+    cpn::InterconnectFault bridge;
+    bridge.kind = cpn::InterconnectFault::BRIDGE;
+    bridge.node = order[1];
+    bridge.bit = 0;
+    bridge.other_node = order.back();
+    bridge.other_bit = 2;
+    faults = {stuck, bridge};
+  }
+  if (mode == 1 || mode == 2) bench.set_interconnect_faults(faults);
+
+  // Mixed wrapped and bare hosts under serial, parallel and functional instructions; with
+  // 64 nodes the wrapped ones and node 3
+  auto pick = [&](int wrapped_instruction, int other) {
+    std::map<int, int> chosen;
+    for (int k = 0; k < std::min(nodes, 4); ++k) chosen[k] = (mask >> k) & 1 ? wrapped_instruction : other;
+    for (int k : order) chosen[k] = wrapped_instruction;
+    return chosen;
+  };
+  if (nodes == 4) {
+    send_config({{0, cpn::WP_INTEST}, {1, cpn::WS_EXTEST}, {2, cpn::WS_BYPASS}, {3, cpn::WS_INTEST}}, 3);
+    send_pattern();
+    send_pattern();
+    send_config({{0, cpn::WP_EXTEST}, {1, cpn::WS_CLAMP}, {2, cpn::WS_BYPASS}, {3, cpn::WP_INTEST}}, 2);
+    send_pattern();
+    send_pattern();
+    send_config({{0, cpn::WS_PRELOAD}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
+    send_pattern();
+    send_config({{0, cpn::WS_BYPASS}, {1, cpn::WS_BYPASS}, {2, cpn::WS_BYPASS}, {3, cpn::WS_BYPASS}}, 2);
+    send_pattern();
+    send_pattern();
+  } else {
+    send_config(pick(cpn::WS_EXTEST, cpn::WS_BYPASS), 2);
+    send_pattern();
+    send_pattern();
+    std::map<int, int> mixed = pick(cpn::WS_EXTEST, cpn::WS_BYPASS);
+    mixed[order.front()] = cpn::WP_EXTEST;
+    mixed[order.back()] = cpn::WS_INTEST;
+    send_config(mixed, 3);
+    send_pattern();
+    send_config(pick(cpn::WS_BYPASS, cpn::WS_BYPASS), 2);
+    send_pattern();
+    send_pattern();
+  }
+  const uint64_t end = root + nodes + 40;
+
+  // Run every cycle: hosts hold wsi and scan_in between shifts
+  std::vector<PinWrapper> wrappers(nodes);
+  for (PinWrapper& w : wrappers) {
+    w.internal = internal;
+    w.reset();
+  }
+  std::vector<HostDrive> held(nodes);
+  for (uint64_t cycle = 0; cycle < end; ++cycle) {
+    std::vector<HostDrive> now(nodes);
+    for (int k = 0; k < nodes; ++k) {
+      auto it = drive[k].find(cycle);
+      HostDrive d = it == drive[k].end() ? HostDrive() : it->second;
+      if (!d.shift_wr && !d.select_wir) d.wsi = held[k].wsi;
+      if (d.select_wir && !d.shift_wr) d.wsi = held[k].wsi;
+      if (!d.shift) d.scan_in = held[k].scan_in;
+      held[k].wsi = d.wsi;
+      held[k].scan_in = d.scan_in;
+      now[k] = d;
+    }
+    // Interconnect before the edge
+    std::vector<uint32_t> out(nodes, 0), func_in(nodes, 0);
+    const std::vector<cpn::InterconnectFault> pin_faults = mode == 2 ? faults : std::vector<cpn::InterconnectFault>();
+    for (int pass = 0; pass < nodes + 2; ++pass) {
+      for (int k = 0; k < nodes; ++k) {
+        if (!((mask >> k) & 1)) continue;
+        const uint32_t core_in = wrappers[k].core_in(func_in[k]);
+        out[k] = wrappers[k].func_out(cpn::wrap_core_out(core_in, bench.core_state(k)));
+      }
+      func_in = cpn::interconnect_inputs(mask, out, bench.driver(), pin_faults);
+    }
+    for (int k = 0; k < nodes; ++k) {
+      const HostDrive& d = now[k];
+      PinWrapper& w = wrappers[k];
+      const bool wrapped = (mask >> k) & 1;
+      const bool wso = wrapped ? w.wso(d.select_wir) : false;
+      bench.wsp_pins(k, d.wsi, d.select_wir, d.shift_wr, d.capture_wr, d.update_wr, wso, cycle);
+      if (wrapped) {
+        const uint32_t core_in = w.core_in(func_in[k]);
+        const uint32_t core_out = cpn::wrap_core_out(core_in, bench.core_state(k));
+        const bool core_shift = w.core_shift(d.shift);
+        const bool core_capture = w.core_capture(d.capture);
+        const uint32_t core_ce = (core_shift || core_capture) ? d.ce & low_mask(internal) : 0;
+        bench.core_pins(k, d.scan_in & low_mask(internal), core_shift, core_capture, core_ce, cycle);
+        bench.core_io(k, core_in, cycle);
+        bench.func_pins(k, func_in[k], w.func_out(core_out), cycle);
+        bench.pins(k, d.scan_in, d.shift, d.capture, d.ce, cycle);
+        w.edge(d.wsi, d.select_wir, d.shift_wr, d.capture_wr, d.update_wr, d.scan_in, d.shift, d.ce, func_in[k],
+               core_out);
+      } else {
+        bench.pins(k, d.scan_in, d.shift, d.capture, d.ce, cycle);
+      }
+    }
+  }
+
+  // The pin wrappers and cores end as the model's
+  int differ = 0;
+  for (int k = 0; k < nodes; ++k) {
+    if (!((mask >> k) & 1)) continue;
+    const cpn::WrapperState& model = bench.wrapper(k);
+    for (int i = 0; i < cpn::WRAP_CELLS; ++i) differ += (model.shift[i] != wrappers[k].s[i]) + (model.update[i] != wrappers[k].u[i]);
+    differ += model.wir != wrappers[k].wir;
+    for (int c = 0; c < internal; ++c) differ += bench.model_core(k).chain(c) != bench.pin_core(k).chain(c);
+  }
+  std::string text = "wflow";
+  char item[96];
+  std::snprintf(item, sizeof item, " reports %zu idle %d loads %" PRIu64 " serial %" PRIu64 " updates %" PRIu64
+                " differ %d", reports.size(), bench.idle() ? 1 : 0, bench.wir_loads_seen(),
+                bench.serial_shifts_seen(), bench.updates_seen(), differ);
+  text += item;
+  for (size_t r = 0; r < reports.size() && r < 5; ++r) text += " | " + reports[r];
+  std::printf("%s\n", text.c_str());
 }
 
 // pins: every cycle of the sequence as kind, scan_in, ce and whether it is sampled
@@ -621,6 +965,8 @@ int main() {
         std::printf("cycles %" PRIu64 "\n", cpn::lbist_run_cycles(patterns, length, capture));
       } else if (command == "run") {
         command_run(in);
+      } else if (command == "wflow") {
+        command_wflow(in);
       } else if (command == "wseq") {
         command_wseq(in);
       } else if (command == "wrun") {

@@ -429,6 +429,7 @@ ScanBench::ScanBench(int num_nodes, int bus_width, int channels, int log_depth, 
   }
   hosts_.resize(num_nodes);
   model_wrappers_.resize(num_nodes);
+  model_states_.assign(num_nodes, 0);
   reset();
 }
 
@@ -451,12 +452,15 @@ void ScanBench::reset() {
   // The cores keep their contents, and so do the snapshots of their loaded chains
   for (auto& host : hosts_) {
     std::vector<std::vector<uint8_t>> loaded = std::move(host.loaded);
+    const uint32_t latched = host.latched_state;
     host = HostState();
     host.loaded = std::move(loaded);
+    host.latched_state = latched;
   }
   for (int k = 0; k < num_nodes_; ++k) {
     hosts_[k].next_frame = -1;
     model_cores_[k] = pin_cores_[k];
+    model_states_[k] = hosts_[k].latched_state;
   }
   // wrstn takes every wrapper back to WS_BYPASS with U at the safe values
   for (WrapperState& wrapper : model_wrappers_) wrapper.reset();
@@ -492,6 +496,7 @@ void ScanBench::reset_counters() {
   scan_bits_seen_ = 0;
   first_shift_cycle_ = 0;
   last_shift_cycle_ = 0;
+  failing_list_.clear();
 }
 
 void ScanBench::add_core_fault(int node, int channel, int cell, int value) {
@@ -674,7 +679,7 @@ void ScanBench::take_frames(bool pattern_complete) {
         uint32_t xor_vector = (shift.out ^ expect) & mask & width_mask(w) & channel_mask;
         if (xor_vector) {
           ++failing_shifts_;
-          failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
+          if (failing_list_.size() < FAILING_LIST_LIMIT) failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
           sticky_ |= 1ull << k;
           HostLog& log = logs_[pattern_count_].hosts[k];
           if (static_cast<int>(log.entries.size()) < log_depth_) {
@@ -747,7 +752,7 @@ void ScanBench::compressed_frames(int k, size_t available) {
       const uint8_t xor_vector = static_cast<uint8_t>((outputs ^ expect) & mask);
       if (xor_vector) {
         ++failing_shifts_;
-        failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
+        if (failing_list_.size() < FAILING_LIST_LIMIT) failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
         sticky_ |= 1ull << k;
         HostLog& log = logs_[pattern_count_].hosts[k];
         if (static_cast<int>(log.entries.size()) < log_depth_) {
@@ -1159,14 +1164,15 @@ void ScanBench::set_wrapped(uint64_t mask) {
 
 void ScanBench::set_wrapper_wir(int node, int opcode) { model_wrappers_[node].wir = opcode & 0xF; }
 
-uint32_t ScanBench::core_state(int node) const {
-  return pin_cores_[node].core_state(channels_ - WRAP_WBR_CHAINS);
+uint32_t ScanBench::core_state(int node) const { return hosts_[node].latched_state; }
+
+void ScanBench::latch_model_state(int node) {
+  model_states_[node] = model_cores_[node].core_state(channels_ - WRAP_WBR_CHAINS);
 }
 
 // Functional outputs of every node from the model's wrappers and cores, with the
 // interconnect settled (a bridge can feed a net back into itself)
 std::vector<uint32_t> ScanBench::model_func_out() const {
-  const int internal = channels_ - WRAP_WBR_CHAINS;
   std::vector<uint32_t> out(num_nodes_, 0), in(num_nodes_, 0);
   if (wrapped_ == 0) return out;
   for (int pass = 0; pass < 2 * num_nodes_ + 2; ++pass) {
@@ -1175,7 +1181,7 @@ std::vector<uint32_t> ScanBench::model_func_out() const {
       if (!is_wrapped(k)) continue;
       const WrapperState& wrapper = model_wrappers_[k];
       const uint32_t core_in = wrapper.core_in(in[k]);
-      next[k] = wrapper.func_out(wrap_core_out(core_in, model_cores_[k].core_state(internal)));
+      next[k] = wrapper.func_out(wrap_core_out(core_in, model_states_[k]));
     }
     in = interconnect_inputs(wrapped_, next, driver_, faults_);
     if (next == out && pass > 0) break;
@@ -1245,6 +1251,7 @@ void ScanBench::model_windows() {
   for (int u = 3; u <= last; ++u) {
     const std::vector<uint32_t> func_out = model_func_out();
     const std::vector<uint32_t> func_in = interconnect_inputs(wrapped_, func_out, driver_, faults_);
+    std::vector<std::pair<int, uint32_t>> captured;
     for (int k = 0; k < num_nodes_; ++k) {
       const NodeConfig& node = config_.node[k];
       if (!node.active) continue;
@@ -1252,15 +1259,13 @@ void ScanBench::model_windows() {
       const bool test = wir_test(opcode);
       const int first = test ? num_nodes_ + 3 : k + 3;
       const int final_cycle = test ? num_nodes_ + 1 + node.capture : k + 2 + node.capture;
-      const uint32_t ce = node.capture_ce_mask & channel_mask;
       if (!is_wrapped(k)) {
-        if (u >= first && u <= final_cycle) model_cores_[k].capture(ce);
+        if (u >= first && u <= final_cycle) model_cores_[k].capture(node.capture_ce_mask & channel_mask);
         continue;
       }
       WrapperState& wrapper = model_wrappers_[k];
-      CoreModel& core = model_cores_[k];
       const uint32_t core_in = wrapper.core_in(func_in[k]);
-      const uint32_t core_out = wrap_core_out(core_in, core.core_state(internal));
+      const uint32_t core_out = wrap_core_out(core_in, model_states_[k]);
 
       // Update alone, then the boundary's capture with the core's first
       if (test && u == num_nodes_ + 2) wrapper.update = wrapper.shift;
@@ -1269,9 +1274,14 @@ void ScanBench::model_windows() {
           wrapper.shift[i] = wir_extest(opcode) ? (func_in[k] >> i) & 1 : wrapper.update[i];
         for (int o = 0; o < WRAP_OUTPUTS; ++o) wrapper.shift[WRAP_INPUTS + o] = (core_out >> o) & 1;
       }
-      const bool core_clocked = !wir_extest(opcode);
-      if (core_clocked && u >= first && u <= final_cycle)
-        core.capture(ce & width_mask(internal), core_in, internal);
+      if (!wir_extest(opcode) && u >= first && u <= final_cycle) captured.push_back({k, core_in});
+    }
+
+    // The cores capture at the edge that ends the cycle
+    for (const auto& [k, core_in] : captured) {
+      const uint32_t ce = config_.node[k].capture_ce_mask & channel_mask & width_mask(internal);
+      model_cores_[k].capture(ce, core_in, internal);
+      latch_model_state(k);
     }
   }
 }
@@ -1328,6 +1338,7 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
       host.wir_step = -1;
       host.wir_end = cycle;
       host.wir_done = true;
+      host.pin_opcode_before = host.pin_opcode;
       host.pin_opcode = host.wir_opcode;
       ++wir_loads_seen_;
     }
@@ -1415,7 +1426,7 @@ uint32_t ScanBench::core_pins(int node, uint32_t core_si, bool core_shift, bool 
   const int internal = channels_ - WRAP_WBR_CHAINS;
   const uint32_t internal_mask = width_mask(internal);
   host.core_cycle = cycle;
-  host.core_state_before = core.core_state(internal);
+  host.core_state_before = host.latched_state;
   host.core_scan_before = core.scan_out();
   host.core_ce_pending = 0;
   if (core_shift)
@@ -1435,16 +1446,19 @@ uint32_t ScanBench::core_io(int node, uint32_t core_in, uint64_t cycle) {
   if (host.core_cycle == cycle && host.core_ce_pending) {
     // Complete the capture of core_pins in this cycle with the inputs sampled before the edge
     core.xor_inputs(host.core_ce_pending, core_in, internal);
+    host.latched_state = core.core_state(internal);
     host.core_ce_pending = 0;
   }
-  return core.core_state(internal);
+  return host.latched_state;
 }
 
 void ScanBench::func_pins(int node, uint32_t func_in, uint32_t func_out, uint64_t cycle) {
   HostState& host = hosts_[node];
   char text[256];
   if (host.reported_func || !is_wrapped(node)) return;
-  const int opcode = wir_listed(host.pin_opcode) ? host.pin_opcode : WS_BYPASS;
+  // A load's update acts at the edge that ends its last cycle
+  const int in_force = host.wir_end == cycle && wir_loads_seen_ > 0 ? host.pin_opcode_before : host.pin_opcode;
+  const int opcode = wir_listed(in_force) ? in_force : WS_BYPASS;
   const uint32_t in_mask = width_mask(WRAP_INPUTS);
   const uint32_t out_mask = width_mask(WRAP_OUTPUTS);
   const uint32_t core_in = host.core_cycle == cycle ? host.core_in_seen : 0;
@@ -1614,6 +1628,80 @@ uint32_t ScanBench::lbist_signature(int node, const NodeConfig& node_config, int
   return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask, nullptr, &wrap);
 }
 
+// Every armed host's run together, cycle by cycle with host k one cycle behind host k - 1,
+// so that wrapped cores capture what their neighbours drive at each edge
+std::vector<uint32_t> ScanBench::lbist_signatures(std::vector<LbistRecord> records, int patterns,
+                                                  const NetConfig* net_config) const {
+  const NetConfig& config = net_config ? *net_config : config_;
+  std::sort(records.begin(), records.end(),
+            [](const LbistRecord& a, const LbistRecord& b) { return a.host < b.host; });
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  std::vector<CoreModel> cores = model_cores_;
+  for (CoreModel& core : cores) core.set_unknown_channel(-1, 0);
+  std::vector<WrapperState> wrappers = model_wrappers_;
+  std::vector<uint32_t> states = model_states_;
+  std::vector<LbistSequence> sequences;
+  std::vector<LbistWrap> wraps(records.size());
+  uint64_t last = 0;
+  for (size_t r = 0; r < records.size(); ++r) {
+    const LbistRecord& record = records[r];
+    const NodeConfig& node = config.node.at(record.host);
+    sequences.emplace_back(node, channels_, patterns, record.seed, record.misr_mask);
+    last = std::max(last, static_cast<uint64_t>(record.host) + sequences.back().total_cycles());
+    if (!is_wrapped(record.host)) continue;
+    wrappers[record.host].wir = node.instruction;
+    wraps[r].wrapped = true;
+    wraps[r].instruction = wrappers[record.host].decoded();
+    wraps[r].internal_chains = internal;
+    wraps[r].wbr = wrappers[record.host].shift;
+  }
+  for (uint64_t cycle = 0; cycle < last; ++cycle) {
+    std::vector<uint32_t> next_states = states;
+
+    // The interconnect as every core shows it before the edge
+    std::vector<uint32_t> func_in;
+    if (wrapped_) {
+      std::vector<uint32_t> out(num_nodes_, 0), in(num_nodes_, 0);
+      for (int pass = 0; pass < 2 * num_nodes_ + 2; ++pass) {
+        std::vector<uint32_t> next(num_nodes_, 0);
+        for (int k = 0; k < num_nodes_; ++k) {
+          if (!is_wrapped(k)) continue;
+          const uint32_t core_in = wrappers[k].core_in(in[k]);
+          next[k] = wrappers[k].func_out(wrap_core_out(core_in, states[k]));
+        }
+        in = interconnect_inputs(wrapped_, next, driver_, faults_);
+        if (pass > 0 && next == out) break;
+        out = next;
+      }
+      func_in = in;
+    }
+    for (size_t r = 0; r < records.size(); ++r) {
+      const int k = records[r].host;
+      if (cycle < static_cast<uint64_t>(k)) continue;
+      if (!wraps[r].wrapped) {
+        lbist_core_step(sequences[r], cores[k], channels_);
+        continue;
+      }
+      wraps[r].core_in = wrappers[k].core_in(func_in[k]);
+      const bool capture = sequences[r].kind() == LbistSequence::CAPTURE;
+      lbist_core_step(sequences[r], cores[k], channels_, &wraps[r]);
+      if (capture) next_states[k] = cores[k].core_state(internal);
+    }
+    states = next_states;
+  }
+  std::vector<uint32_t> signatures;
+  for (const LbistSequence& sequence : sequences) signatures.push_back(sequence.misr());
+  return signatures;
+}
+
+// Inputs of a wrapped core in a run cycle, from the interconnect as it stood before the
+// edge: taken once per cycle, before any host of the run has stepped
+uint32_t ScanBench::run_core_in(int node, int opcode) const {
+  WrapperState wrapper = model_wrappers_[node];
+  wrapper.wir = opcode;
+  return wrapper.core_in(run_func_in_[node]);
+}
+
 // The wrapper of a run: inputs held from the model's wrapper, or under WS_BYPASS taken from
 // the interconnect as the model's wrappers and cores drive it now
 LbistWrap ScanBench::lbist_wrap(int node, int opcode) const {
@@ -1643,6 +1731,10 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
   const int internal = wrapped ? channels_ - WRAP_WBR_CHAINS : channels_;
   const uint32_t internal_mask = width_mask(internal);
   const uint32_t pin_before = wrapped && host.core_cycle == cycle ? host.core_scan_before : pin.scan_out();
+  if (wrapped_ && run_func_cycle_ != cycle) {
+    run_func_in_ = interconnect_inputs(wrapped_, model_func_out(), driver_, faults_);
+    run_func_cycle_ = cycle;
+  }
 
   // The first shift fixes the start of every armed host, one cycle per node
   if (sequence.cycle() == 0) {
@@ -1756,8 +1848,10 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
     if (opcode != WP_EXTEST) {
       if (want == LbistSequence::SHIFT)
         model.shift(want_in & internal_mask, want_ce & internal_mask);
-      else if (want == LbistSequence::CAPTURE)
-        model.capture(want_ce & internal_mask, lbist_wrap(node, opcode).core_in, internal);
+      else if (want == LbistSequence::CAPTURE) {
+        model.capture(want_ce & internal_mask, run_core_in(node, opcode), internal);
+        latch_model_state(node);
+      }
     }
   }
   if (shift) {

@@ -335,7 +335,8 @@ class ScanBench {
   // Functional outputs and core inputs the model's wrappers drive now
   uint32_t predicted_func_out(int node) const;
   uint32_t predicted_core_in(int node) const;
-  // Every failing shift predicted since the last reset_counters
+  // The failing shifts predicted since the last reset_counters, the first FAILING_LIST_LIMIT
+  static constexpr size_t FAILING_LIST_LIMIT = 1u << 16;
   const std::vector<FailingShift>& failing_shift_list() const { return failing_list_; }
   uint64_t wir_loads_seen() const { return wir_loads_seen_; }
   uint64_t serial_shifts_seen() const { return serial_shifts_seen_; }
@@ -407,6 +408,12 @@ class ScanBench {
   uint32_t lbist_signature(int node, int patterns, uint32_t seed, uint32_t misr_mask) const;
   uint32_t lbist_signature(int node, const NodeConfig& node_config, int patterns, uint32_t seed,
                            uint32_t misr_mask) const;
+  // Signatures of a whole run (records of every armed host, any order), in host order. The
+  // hosts run together, one cycle apart, so a wrapped core under WS_BYPASS captures what
+  // its neighbours drive at each edge. With a wrapped host this is the exact prediction;
+  // lbist_signature takes its neighbours as still. The driver is taken as constant.
+  std::vector<uint32_t> lbist_signatures(std::vector<LbistRecord> records, int patterns,
+                                         const NetConfig* config = nullptr) const;
   std::optional<LbistEntry> lbist_kept(int node) const { return kept_[node]; }
   uint64_t lbist_kept_map() const { return kept_map_; }
   // Sticky bits a run in progress can still set
@@ -494,6 +501,8 @@ class ScanBench {
     uint32_t core_in_seen = 0;       // core_in of core_cycle
     uint32_t core_scan_before = 0;   // scan-out before the edge of core_cycle
     int pin_opcode = WS_BYPASS;     // opcode in force at the pins (after the last load's update)
+    int pin_opcode_before = WS_BYPASS;
+    uint32_t latched_state = 0;     // s of the pin-side core as its last capture left it
     bool reported_func = false;
   };
   struct PendingResult {
@@ -521,7 +530,9 @@ class ScanBench {
   // Model-side capture window of a pattern at every active host, in absolute order
   void model_windows();
   std::vector<uint32_t> model_func_out() const;
+  void latch_model_state(int node);
   LbistWrap lbist_wrap(int node, int opcode) const;
+  uint32_t run_core_in(int node, int opcode) const;
   void compressed_frames(int node, size_t available);
   void finish_pattern();
   void report(const std::string& message);
@@ -582,6 +593,7 @@ class ScanBench {
   // Core wrappers
   uint64_t wrapped_ = 0;
   std::vector<WrapperState> model_wrappers_;
+  std::vector<uint32_t> model_states_;  // s of the model's cores as their last capture left it
   uint64_t wrapper_error_ = 0;
   uint32_t driver_ = 0;
   std::vector<InterconnectFault> faults_;
@@ -592,7 +604,9 @@ class ScanBench {
   uint64_t wir_loads_seen_ = 0;
   uint64_t serial_shifts_seen_ = 0;
   uint64_t updates_seen_ = 0;
-  std::map<uint32_t, int64_t> wir_base_;  // per CONFIG: first WIR load cycle minus node index
+  std::map<uint32_t, int64_t> wir_base_;
+  std::vector<uint32_t> run_func_in_;  // interconnect before the edge of run_func_cycle_
+  uint64_t run_func_cycle_ = UINT64_MAX;  // per CONFIG: first WIR load cycle minus node index
 };
 
 }  // namespace cpn

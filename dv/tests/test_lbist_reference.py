@@ -1095,6 +1095,36 @@ def check_instructions(binary, rng, count):
     return check
 
 
+def check_wrapped_flow(binary):
+    """CONFIGs and patterns under every class of instruction through hosts that keep the
+    specification's timing, around wrappers at the pins, at 4 and 64 nodes. Clean runs
+    and interconnect faults set on both sides pass; a fault the pins lack, a late
+    update_wr and a late WIR load are each reported."""
+    check = Check("wrapped_flow")
+    sizes = ((4, 0xB, 12), (64, 0xC000000180000007, 16))
+    modes = {0: "clean", 1: "fault in the model only", 2: "fault on both sides",
+             3: "update_wr one cycle late", 4: "WIR load one cycle late"}
+    cases = [(nodes, mask, loads, seed, mode) for nodes, mask, loads in sizes
+             for seed in (1, 2, 3) for mode in modes]
+    replies = driver(binary, [f"wflow {n} {m:x} {seed} {mode}" for n, m, _, seed, mode in cases])
+    for (nodes, mask, loads, seed, mode), reply in zip(cases, replies):
+        fields = reply.split(" | ")[0].split()
+        if fields[0] != "wflow":
+            check.expect(False, f"{nodes} nodes seed {seed}: {reply}")
+            continue
+        values = dict(zip(fields[1::2], (int(v) for v in fields[2::2])))
+        what = f"{nodes} nodes, seed {seed}, {modes[mode]}"
+        check.expect(values["idle"] == 1, f"{what}: model not idle at the end")
+        check.expect(values["loads"] == loads, f"{what}: {values['loads']} WIR loads seen, expected {loads}")
+        check.expect(values["serial"] > 0 and values["updates"] > 0, f"{what}: no serial shift or update seen")
+        if mode in (0, 2):
+            check.expect(values["reports"] == 0 and values["differ"] == 0, f"{what}: {reply}")
+        else:
+            check.expect(values["reports"] > 0, f"{what}: the model reported nothing")
+    print(f"  wrapped_flow: {len(cases)} runs", flush=True)
+    return check
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--driver", required=True, help="model driver binary")
@@ -1118,6 +1148,7 @@ def main():
         ("compress_bench", lambda rng: check_compress_bench(args.driver, rng, 200)),
         ("wrapped", lambda rng: check_wrapped(args.driver, rng, 250)),
         ("instructions", lambda rng: check_instructions(args.driver, rng, 300)),
+        ("wrapped_flow", lambda rng: check_wrapped_flow(args.driver)),
     )
     for index, (name, section) in enumerate(sections):
         if args.only and name not in args.only.split(","):
