@@ -121,10 +121,10 @@ void lbist_core_step(LbistSequence& sequence, CoreModel& core, int channels, Lbi
         core.shift(in, ce);
         break;
       }
-      // Internal chains on the low channels; under WP_INTEST each WBR chain is a shift
-      // register of its own length on the channel above them
+      // Internal chains on the low channels; under a parallel instruction each WBR chain is
+      // a shift register of its own length on the channel above them
       uint32_t out = core.scan_out() & internal_mask;
-      if (opcode == WP_INTEST) {
+      if (opcode == WP_INTEST || opcode == WP_EXTEST) {
         for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
           const auto [first, count] = wbr_chain_cells(c);
           const int channel = internal + c;

@@ -77,7 +77,7 @@ struct LbistWrap {
   int instruction = 0;          // decoded: WS_BYPASS, WS_CLAMP, WS_SAFE, WP_EXTEST or WP_INTEST
   int internal_chains = 0;
   uint32_t core_in = 0;         // inputs held through the run (WBR update stage or safe values)
-  std::vector<uint8_t> wbr;     // WBR shift stage, cell i, shifted as two chains under WP_INTEST
+  std::vector<uint8_t> wbr;     // WBR shift stage, cell i, shifted as two chains under WP_ instructions
 };
 
 // One cycle of a host's run on its core (and wrapper): the sequence's current cycle, then

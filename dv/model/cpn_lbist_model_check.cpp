@@ -6,6 +6,7 @@
 #include <functional>
 #include <iostream>
 #include <map>
+#include <optional>
 #include <random>
 #include <sstream>
 #include <string>
@@ -259,36 +260,61 @@ struct HostDrive {
   uint32_t ce = 0;
 };
 
-// wflow: CONFIGs and patterns through hosts that follow the specification's timing cycle by
-// cycle, around testbench wrappers at the pins; the model checks every pin. Prints the
-// model's reports, the WIR loads, serial shifts and updates it saw, and whether the pin
-// wrappers and cores end as the model's.
-void command_wflow(std::istream& in) {
-  int nodes = 4, seed = 1, mode = 0;
-  std::string mask_text;
-  in >> nodes >> mask_text >> seed >> mode;
-  const uint64_t mask = std::stoull(mask_text, nullptr, 16);
-  const int channels = 8, internal = channels - 2, frame_bits = 32;
+// Root and hosts that keep the specification's timing, cycle by cycle, around testbench
+// wrappers at the pins, with the model checking every pin. mode 1 sets interconnect faults
+// in the model only, 2 on both sides, 3 sends host 0's update_wr a cycle late and 4 the
+// last node's WIR load a cycle late.
+struct Flow {
+  int nodes;
+  uint64_t mask;
+  int mode;
+  int channels = 8, internal = 6, frame_bits = 32;
   std::vector<std::string> reports;
-  cpn::ScanBench bench(nodes, frame_bits, channels, 8, [&](const std::string& m) { reports.push_back(m); });
-  bench.set_wrapped(mask);
-  std::mt19937_64 rng(static_cast<uint64_t>(seed));
-  for (int k = 0; k < nodes; ++k)
-    for (int c = 0; c < internal; ++c) bench.set_chain_length(k, c, 3 + static_cast<int>(rng() % 6));
-
-  // Steps: a CONFIG (records per node: instruction) followed by patterns
-  std::vector<std::map<uint64_t, HostDrive>> drive(nodes);
+  cpn::ScanBench bench;
+  std::mt19937_64 rng;
+  std::vector<std::map<uint64_t, HostDrive>> drive;
+  std::vector<cpn::InterconnectFault> faults;
+  std::vector<int> order;
   uint64_t root = 10;
-  int last_capture = 0;
+  bool toggle = false;  // the driver inverts every cycle
+
+  Flow(int nodes_, uint64_t mask_, int seed, int mode_)
+      : nodes(nodes_),
+        mask(mask_),
+        mode(mode_),
+        bench(nodes_, 32, 8, 8, [this](const std::string& m) { reports.push_back(m); }),
+        rng(static_cast<uint64_t>(seed)),
+        drive(nodes_) {
+    bench.set_wrapped(mask);
+    for (int k = 0; k < nodes; ++k)
+      for (int c = 0; c < internal; ++c) bench.set_chain_length(k, c, 3 + static_cast<int>(rng() % 6));
+    for (int k = 0; k < nodes; ++k)
+      if ((mask >> k) & 1) order.push_back(k);
+    if ((mode == 1 || mode == 2) && order.size() >= 3) {
+      cpn::InterconnectFault stuck;
+      stuck.kind = cpn::InterconnectFault::STUCK_1;
+      stuck.node = order[0];
+      stuck.bit = 1;
+      cpn::InterconnectFault bridge;
+      bridge.kind = cpn::InterconnectFault::BRIDGE;
+      bridge.node = order[1];
+      bridge.bit = 0;
+      bridge.other_node = order.back();
+      bridge.other_bit = 2;
+      faults = {stuck, bridge};
+      bench.set_interconnect_faults(faults);
+    }
+  }
+
   // Instruction of each active node; every other node inactive at WS_BYPASS
-  auto send_config = [&](const std::map<int, int>& instructions, int capture) {
+  void send_config(const std::map<int, int>& instructions, int capture) {
     std::vector<std::pair<int, NodeConfig>> records;
     int offset = 0;
     for (const auto& [k, instruction] : instructions) {
       NodeConfig record;
       record.active = true;
       record.instruction = instruction;
-      const bool serial = cpn::wir_serial(record.instruction);
+      const bool serial = cpn::wir_serial(instruction);
       record.channels = serial ? 1 : cpn::wir_parallel(instruction) || nodes <= 4 ? channels : 4;
       record.length = serial ? cpn::WRAP_CELLS : 9;
       record.capture = capture;
@@ -297,7 +323,6 @@ void command_wflow(std::istream& in) {
       offset += record.channels;
       records.push_back({k, record});
     }
-    last_capture = capture;
     std::vector<uint32_t> payload = cpn::config_payload(nodes > 4 ? nodes : 16, frame_bits, true, records);
     std::vector<int> before(nodes), after(nodes, 0);
     for (int k = 0; k < nodes; ++k) before[k] = bench.loaded_instruction(k);
@@ -324,8 +349,9 @@ void command_wflow(std::istream& in) {
       }
     }
     root = end + (changed ? 9 : 1);
-  };
-  auto send_pattern = [&]() {
+  }
+
+  void send_pattern() {
     const cpn::NetConfig& config = bench.config();
     const int frames = config.frames;
     std::vector<uint32_t> words(frames);
@@ -378,100 +404,76 @@ void command_wflow(std::istream& in) {
       }
     }
     root = marker + max_capture + cpn::CAPTURE_MARGIN + (test ? nodes - 1 : 0) + 1;
-  };
-
-  // Faults on the interconnect: mode 1 in the model only, mode 2 in both
-  std::vector<cpn::InterconnectFault> faults;
-  std::vector<int> order;
-  for (int k = 0; k < nodes; ++k)
-    if ((mask >> k) & 1) order.push_back(k);
-  if ((mode == 1 || mode == 2) && order.size() >= 3) {
-    cpn::InterconnectFault stuck;
-    stuck.kind = cpn::InterconnectFault::STUCK_1;
-    stuck.node = order[0];
-    stuck.bit = 1;
-    cpn::InterconnectFault bridge;
-    bridge.kind = cpn::InterconnectFault::BRIDGE;
-    bridge.node = order[1];
-    bridge.bit = 0;
-    bridge.other_node = order.back();
-    bridge.other_bit = 2;
-    faults = {stuck, bridge};
   }
-  if (mode == 1 || mode == 2) bench.set_interconnect_faults(faults);
 
-  // Mixed wrapped and bare hosts under serial, parallel and functional instructions; with
-  // 64 nodes the wrapped ones and node 3
-  auto pick = [&](int wrapped_instruction, int other) {
-    std::map<int, int> chosen;
-    for (int k = 0; k < std::min(nodes, 4); ++k) chosen[k] = (mask >> k) & 1 ? wrapped_instruction : other;
-    for (int k : order) chosen[k] = wrapped_instruction;
-    return chosen;
-  };
-  if (nodes == 4) {
-    send_config({{0, cpn::WP_INTEST}, {1, cpn::WS_EXTEST}, {2, cpn::WS_BYPASS}, {3, cpn::WS_INTEST}}, 3);
-    send_pattern();
-    send_pattern();
-    send_config({{0, cpn::WP_EXTEST}, {1, cpn::WS_CLAMP}, {2, cpn::WS_BYPASS}, {3, cpn::WP_INTEST}}, 2);
-    send_pattern();
-    send_pattern();
-    send_config({{0, cpn::WS_PRELOAD}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
-    send_pattern();
-    send_config({{0, cpn::WS_BYPASS}, {1, cpn::WS_BYPASS}, {2, cpn::WS_BYPASS}, {3, cpn::WS_BYPASS}}, 2);
-    send_pattern();
-    send_pattern();
-  } else {
-    send_config(pick(cpn::WS_EXTEST, cpn::WS_BYPASS), 2);
-    send_pattern();
-    send_pattern();
-    std::map<int, int> mixed = pick(cpn::WS_EXTEST, cpn::WS_BYPASS);
-    mixed[order.front()] = cpn::WP_EXTEST;
-    mixed[order.back()] = cpn::WS_INTEST;
-    send_config(mixed, 3);
-    send_pattern();
-    send_config(pick(cpn::WS_BYPASS, cpn::WS_BYPASS), 2);
-    send_pattern();
-    send_pattern();
-  }
-  const uint64_t end = root + nodes + 40;
-
-  // Run every cycle: hosts hold wsi and scan_in between shifts
-  std::vector<PinWrapper> wrappers(nodes);
-  for (PinWrapper& w : wrappers) {
-    w.internal = internal;
-    w.reset();
-  }
-  std::vector<HostDrive> held(nodes);
-  for (uint64_t cycle = 0; cycle < end; ++cycle) {
-    std::vector<HostDrive> now(nodes);
-    for (int k = 0; k < nodes; ++k) {
-      auto it = drive[k].find(cycle);
-      HostDrive d = it == drive[k].end() ? HostDrive() : it->second;
-      if (!d.shift_wr && !d.select_wir) d.wsi = held[k].wsi;
-      if (d.select_wir && !d.shift_wr) d.wsi = held[k].wsi;
-      if (!d.shift) d.scan_in = held[k].scan_in;
-      held[k].wsi = d.wsi;
-      held[k].scan_in = d.scan_in;
-      now[k] = d;
-    }
-    // Interconnect before the edge
-    std::vector<uint32_t> out(nodes, 0), func_in(nodes, 0);
-    const std::vector<cpn::InterconnectFault> pin_faults = mode == 2 ? faults : std::vector<cpn::InterconnectFault>();
-    for (int pass = 0; pass < nodes + 2; ++pass) {
-      for (int k = 0; k < nodes; ++k) {
-        if (!((mask >> k) & 1)) continue;
-        const uint32_t core_in = wrappers[k].core_in(func_in[k]);
-        out[k] = wrappers[k].func_out(cpn::wrap_core_out(core_in, bench.core_state(k)));
+  // A logic BIST run of the hosts given; returns false if the model refused it
+  bool send_lbist(const std::vector<cpn::LbistRecord>& records, int patterns) {
+    cpn::ScanBench::LbistVerdict verdict = bench.accept_lbist(cpn::lbist_payload(patterns, records), root);
+    if (verdict.refused) return false;
+    const cpn::NetConfig& config = bench.config();
+    uint64_t last = root;
+    for (const cpn::LbistRecord& record : records) {
+      const int k = record.host;
+      LbistSequence sequence(config.node[k], channels, patterns, record.seed, record.misr_mask);
+      uint64_t cycle = root + k + cpn::LBIST_START_DELAY;
+      uint32_t held = 0;
+      while (sequence.kind() != LbistSequence::DONE) {
+        HostDrive& d = drive[k][cycle];
+        d.set = true;
+        d.shift = sequence.kind() == LbistSequence::SHIFT;
+        d.capture = sequence.kind() == LbistSequence::CAPTURE;
+        d.scan_in = d.shift ? sequence.scan_in() : held;
+        d.ce = sequence.ce();
+        if (d.shift) held = d.scan_in;
+        sequence.step(0);
+        ++cycle;
       }
-      func_in = cpn::interconnect_inputs(mask, out, bench.driver(), pin_faults);
+      last = std::max(last, cycle);
     }
-    for (int k = 0; k < nodes; ++k) {
-      const HostDrive& d = now[k];
-      PinWrapper& w = wrappers[k];
-      const bool wrapped = (mask >> k) & 1;
-      const bool wso = wrapped ? w.wso(d.select_wir) : false;
-      bench.wsp_pins(k, d.wsi, d.select_wir, d.shift_wr, d.capture_wr, d.update_wr, wso, cycle);
-      if (wrapped) {
+    root = last + 1;
+    return true;
+  }
+
+  // Every cycle up to the end of what was sent: hosts hold wsi and scan_in between shifts
+  void run(std::vector<PinWrapper>& wrappers) {
+    const uint64_t end = root + nodes + 40;
+    std::vector<HostDrive> held(nodes);
+    uint32_t driver = 0;
+    for (uint64_t cycle = 0; cycle < end; ++cycle) {
+      if (toggle) driver ^= 0x1F;
+      bench.set_driver(driver);
+      std::vector<HostDrive> now(nodes);
+      for (int k = 0; k < nodes; ++k) {
+        auto it = drive[k].find(cycle);
+        HostDrive d = it == drive[k].end() ? HostDrive() : it->second;
+        if (!d.shift_wr) d.wsi = held[k].wsi;
+        if (!d.shift) d.scan_in = held[k].scan_in;
+        held[k].wsi = d.wsi;
+        held[k].scan_in = d.scan_in;
+        now[k] = d;
+      }
+
+      // Interconnect before the edge
+      std::vector<uint32_t> out(nodes, 0), func_in(nodes, 0);
+      const std::vector<cpn::InterconnectFault> pin_faults =
+          mode == 2 ? faults : std::vector<cpn::InterconnectFault>();
+      for (int pass = 0; pass < nodes + 2; ++pass) {
+        for (int k : order) {
+          const uint32_t core_in = wrappers[k].core_in(func_in[k]);
+          out[k] = wrappers[k].func_out(cpn::wrap_core_out(core_in, bench.core_state(k)));
+        }
+        func_in = cpn::interconnect_inputs(mask, out, driver, pin_faults);
+      }
+      for (int k = 0; k < nodes; ++k) {
+        const HostDrive& d = now[k];
+        PinWrapper& w = wrappers[k];
+        const bool wrapped = (mask >> k) & 1;
+        bench.wsp_pins(k, d.wsi, d.select_wir, d.shift_wr, d.capture_wr, d.update_wr,
+                       wrapped && w.wso(d.select_wir), cycle);
+        if (!wrapped) {
+          bench.pins(k, d.scan_in, d.shift, d.capture, d.ce, cycle);
+          continue;
+        }
         const uint32_t core_in = w.core_in(func_in[k]);
         const uint32_t core_out = cpn::wrap_core_out(core_in, bench.core_state(k));
         const bool core_shift = w.core_shift(d.shift);
@@ -483,28 +485,130 @@ void command_wflow(std::istream& in) {
         bench.pins(k, d.scan_in, d.shift, d.capture, d.ce, cycle);
         w.edge(d.wsi, d.select_wir, d.shift_wr, d.capture_wr, d.update_wr, d.scan_in, d.shift, d.ce, func_in[k],
                core_out);
-      } else {
-        bench.pins(k, d.scan_in, d.shift, d.capture, d.ce, cycle);
       }
     }
   }
 
-  // The pin wrappers and cores end as the model's
-  int differ = 0;
-  for (int k = 0; k < nodes; ++k) {
-    if (!((mask >> k) & 1)) continue;
-    const cpn::WrapperState& model = bench.wrapper(k);
-    for (int i = 0; i < cpn::WRAP_CELLS; ++i) differ += (model.shift[i] != wrappers[k].s[i]) + (model.update[i] != wrappers[k].u[i]);
-    differ += model.wir != wrappers[k].wir;
-    for (int c = 0; c < internal; ++c) differ += bench.model_core(k).chain(c) != bench.pin_core(k).chain(c);
+  // Pin wrappers and cores that differ from the model's at the end
+  int differ(const std::vector<PinWrapper>& wrappers) const {
+    int count = 0;
+    for (int k : order) {
+      const cpn::WrapperState& model = bench.wrapper(k);
+      for (int i = 0; i < cpn::WRAP_CELLS; ++i)
+        count += (model.shift[i] != wrappers[k].s[i]) + (model.update[i] != wrappers[k].u[i]);
+      count += model.wir != wrappers[k].wir;
+      for (int c = 0; c < internal; ++c) count += bench.model_core(k).chain(c) != bench.pin_core(k).chain(c);
+    }
+    return count;
   }
-  std::string text = "wflow";
-  char item[96];
-  std::snprintf(item, sizeof item, " reports %zu idle %d loads %" PRIu64 " serial %" PRIu64 " updates %" PRIu64
-                " differ %d", reports.size(), bench.idle() ? 1 : 0, bench.wir_loads_seen(),
-                bench.serial_shifts_seen(), bench.updates_seen(), differ);
-  text += item;
-  for (size_t r = 0; r < reports.size() && r < 5; ++r) text += " | " + reports[r];
+
+  std::string summary(const std::vector<PinWrapper>& wrappers) const {
+    char item[160];
+    std::snprintf(item, sizeof item,
+                  " reports %zu idle %d loads %" PRIu64 " serial %" PRIu64 " updates %" PRIu64 " differ %d",
+                  reports.size(), bench.idle() ? 1 : 0, bench.wir_loads_seen(), bench.serial_shifts_seen(),
+                  bench.updates_seen(), differ(wrappers));
+    std::string text = item;
+    for (size_t r = 0; r < reports.size() && r < 5; ++r) text += " | " + reports[r];
+    return text;
+  }
+
+  std::vector<PinWrapper> wrappers() const {
+    std::vector<PinWrapper> list(nodes);
+    for (PinWrapper& w : list) {
+      w.internal = internal;
+      w.reset();
+    }
+    return list;
+  }
+};
+
+// wflow: CONFIGs and patterns under every class of instruction, mixed wrapped and bare
+// hosts; with 64 nodes the wrapped ones and node 3
+void command_wflow(std::istream& in) {
+  int nodes = 4, seed = 1, mode = 0;
+  std::string mask_text;
+  in >> nodes >> mask_text >> seed >> mode;
+  Flow flow(nodes, std::stoull(mask_text, nullptr, 16), seed, mode);
+  std::vector<PinWrapper> wrappers = flow.wrappers();
+  auto pick = [&](int wrapped_instruction, int other) {
+    std::map<int, int> chosen;
+    for (int k = 0; k < std::min(nodes, 4); ++k) chosen[k] = (flow.mask >> k) & 1 ? wrapped_instruction : other;
+    for (int k : flow.order) chosen[k] = wrapped_instruction;
+    return chosen;
+  };
+  if (nodes == 4) {
+    flow.send_config({{0, cpn::WP_INTEST}, {1, cpn::WS_EXTEST}, {2, cpn::WS_BYPASS}, {3, cpn::WS_INTEST}}, 3);
+    flow.send_pattern();
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WP_EXTEST}, {1, cpn::WS_CLAMP}, {2, cpn::WS_BYPASS}, {3, cpn::WP_INTEST}}, 2);
+    flow.send_pattern();
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WS_PRELOAD}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WS_BYPASS}, {1, cpn::WS_BYPASS}, {2, cpn::WS_BYPASS}, {3, cpn::WS_BYPASS}}, 2);
+    flow.send_pattern();
+    flow.send_pattern();
+  } else {
+    flow.send_config(pick(cpn::WS_EXTEST, cpn::WS_BYPASS), 2);
+    flow.send_pattern();
+    flow.send_pattern();
+    std::map<int, int> mixed = pick(cpn::WS_EXTEST, cpn::WS_BYPASS);
+    mixed[flow.order.front()] = cpn::WP_EXTEST;
+    mixed[flow.order.back()] = cpn::WS_INTEST;
+    flow.send_config(mixed, 3);
+    flow.send_pattern();
+    flow.send_config(pick(cpn::WS_BYPASS, cpn::WS_BYPASS), 2);
+    flow.send_pattern();
+    flow.send_pattern();
+  }
+  flow.run(wrappers);
+  std::printf("wflow%s\n", flow.summary(wrappers).c_str());
+}
+
+// wlbist: a logic BIST run of every host of a 4-node network with nodes 0, 1 and 3
+// wrapped, under the instructions given (one per node) after a pattern, with the driver
+// toggling wherever node 0 holds its inputs and outputs and captures none. Prints the model's reports, whether each host's kept signature equals the joint
+// prediction and the single-host one, and whether the run was refused.
+void command_wlbist(std::istream& in) {
+  int seed = 1, patterns = 3;
+  std::string list;
+  in >> seed >> patterns >> list;
+  Flow flow(4, 0xB, seed, 0);
+  std::vector<PinWrapper> wrappers = flow.wrappers();
+  std::map<int, int> instructions;
+  std::vector<std::string> names = split(list, ',');
+  for (int k = 0; k < 4; ++k) instructions[k] = std::stoi(names.at(k));
+  flow.toggle = instructions[0] == cpn::WS_CLAMP || instructions[0] == cpn::WS_SAFE ||
+                instructions[0] == cpn::WP_INTEST;
+  flow.send_config(instructions, 2);
+  flow.send_pattern();
+  std::vector<cpn::LbistRecord> records;
+  for (int k = 0; k < 4; ++k) {
+    cpn::LbistRecord record;
+    record.host = k;
+    record.seed = static_cast<uint32_t>(flow.rng()) | 1u;
+    record.misr_mask = 0xFFFFFFFFu;
+    records.push_back(record);
+  }
+  // Predict once the pattern before the run is in the model
+  const std::vector<uint32_t> joint = flow.bench.lbist_signatures(records, patterns);
+  std::vector<uint32_t> single;
+  for (const cpn::LbistRecord& record : records)
+    single.push_back(flow.bench.lbist_signature(record.host, patterns, record.seed, record.misr_mask));
+  for (size_t r = 0; r < records.size(); ++r) records[r].expected = joint[r];
+  const bool accepted = flow.send_lbist(records, patterns);
+  flow.run(wrappers);
+  std::string text = "wlbist";
+  text += accepted ? " accepted" : " refused";
+  for (size_t r = 0; r < records.size() && accepted; ++r) {
+    const std::optional<cpn::LbistEntry> kept = flow.bench.lbist_kept(records[r].host);
+    char item[64];
+    std::snprintf(item, sizeof item, " %d:%d%d%d", records[r].host, kept && kept->signature == joint[r] ? 1 : 0,
+                  joint[r] == single[r] ? 1 : 0, kept && kept->pass ? 1 : 0);
+    text += item;
+  }
+  text += flow.summary(wrappers);
   std::printf("%s\n", text.c_str());
 }
 
@@ -965,6 +1069,8 @@ int main() {
         std::printf("cycles %" PRIu64 "\n", cpn::lbist_run_cycles(patterns, length, capture));
       } else if (command == "run") {
         command_run(in);
+      } else if (command == "wlbist") {
+        command_wlbist(in);
       } else if (command == "wflow") {
         command_wflow(in);
       } else if (command == "wseq") {

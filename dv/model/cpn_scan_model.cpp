@@ -1835,7 +1835,7 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
     const int opcode = config_.node[node].instruction;
     WrapperState& wrapper = model_wrappers_[node];
     sample &= internal_mask;
-    if (opcode == WP_INTEST && want == LbistSequence::SHIFT) {
+    if (wir_parallel(opcode) && want == LbistSequence::SHIFT) {
       for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
         const auto [first, count] = wbr_chain_cells(c);
         const int channel = internal + c;

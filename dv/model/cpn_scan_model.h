@@ -109,7 +109,7 @@ class CoreModel {
   // enable high XORed with core_in bit (c mod 8), the inputs sampled before the edge
   void capture(uint32_t ce, uint32_t core_in, int internal_chains);
   void xor_inputs(uint32_t ce, uint32_t core_in, int internal_chains);  // the second step alone
-  // s[0..4] of a wrapped core: cell 0 of internal chain (o mod internal_chains)
+  // Cell 0 of internal chain (o mod internal_chains) for o = 0 to 4
   uint32_t core_state(int internal_chains) const;
   void add_fault(int channel, int cell, int value) { faults_.push_back({channel, cell, value}); }
   void clear_faults() { faults_.clear(); }
@@ -307,7 +307,9 @@ class ScanBench {
   uint32_t core_pins(int node, uint32_t core_si, bool core_shift, bool core_capture, uint32_t core_ce,
                      uint64_t cycle);
   // core_in as sampled before the edge: completes the capture of core_pins in this cycle
-  // with the inputs, and returns s[0..4] for after the edge
+  // with the inputs, and returns s[0..4] for after the edge. s is latched at the core's
+  // captures and held through its shifts, so the functional outputs of a core under
+  // WS_BYPASS move only at its own capture edges, whose cycles the model knows.
   uint32_t core_io(int node, uint32_t core_in, uint64_t cycle);
   // Scan-out and s[0..4] of the pin-side core now (after core_pins and core_io)
   uint32_t core_scan_out(int node) const { return pin_cores_[node].scan_out(); }
@@ -403,8 +405,8 @@ class ScanBench {
   // Signature of a run at one host, from a copy of the model's core with unknown values
   // left out, under the configuration given or the one in force. Call it once the CONFIG
   // before it has been accepted. A wrapped host runs under its instruction: held inputs
-  // under WS_CLAMP and WS_SAFE, WBR chains as shift registers under WP_INTEST, internal
-  // chains held under WP_EXTEST.
+  // under WS_CLAMP and WS_SAFE, WBR chains as shift registers under WP_INTEST and
+  // WP_EXTEST, internal chains held under WP_EXTEST.
   uint32_t lbist_signature(int node, int patterns, uint32_t seed, uint32_t misr_mask) const;
   uint32_t lbist_signature(int node, const NodeConfig& node_config, int patterns, uint32_t seed,
                            uint32_t misr_mask) const;

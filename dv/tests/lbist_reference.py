@@ -644,9 +644,9 @@ def run_wrapped(seed, width, misr_mask, patterns, length, capture, ce_mask, core
     """One host's run on a wrapped core, cycle by cycle. core holds the internal
     chains on channels 0 to internal - 1, and wbr the WBR shift stage, cell i.
     Every capture XORs core input (c mod 8) into cell 0 of each clocked chain c.
-    Under WP_INTEST the WBR chains shift on channels internal and internal + 1 with
-    no update or capture; under WP_EXTEST the core is not clocked. Returns the
-    signature and the WBR after the run."""
+    Under WP_INTEST and WP_EXTEST the WBR chains shift on channels internal and
+    internal + 1 with no update or capture, and under WP_EXTEST the core is not
+    clocked. Returns the signature and the WBR after the run."""
     chains = [list(wbr[first:first + count]) for first, count in wbr_chains()]
     clocked = instruction != WP_EXTEST
     state = seed & WORD
@@ -657,7 +657,7 @@ def run_wrapped(seed, width, misr_mask, patterns, length, capture, ce_mask, core
         if kind[0] == "shift":
             scan_in = phase_shift(state, width)
             sample = core.scan_out() & internal_mask
-            if instruction == WP_INTEST:
+            if instruction in (WP_INTEST, WP_EXTEST):
                 for index, cells in enumerate(chains):
                     channel = internal + index
                     sample |= cells[0] << channel

@@ -1125,6 +1125,49 @@ def check_wrapped_flow(binary):
     return check
 
 
+def check_wrapped_lbist(binary, rng, count):
+    """Logic BIST of every host of a 4-node network (nodes 0, 1 and 3 wrapped) through
+    hosts and wrappers at the pins, under random instructions, with the driver toggling
+    where node 0 holds. Each kept signature must be the joint prediction and pass, the
+    single-host prediction must agree wherever no wrapped host is transparent, and a
+    run naming a host under a serial instruction must be refused."""
+    check = Check("wrapped_lbist")
+    choices = (ref.WS_BYPASS, ref.WS_CLAMP, ref.WS_SAFE, ref.WP_EXTEST, ref.WP_INTEST)
+    cases = []
+    for index in range(count):
+        instructions = [rng.choice(choices) for _ in range(4)]
+        instructions[2] = ref.WS_BYPASS if index % 2 else rng.choice(choices)
+        if index % 7 == 3:
+            instructions[rng.choice((0, 1, 2, 3))] = rng.choice((ref.WS_PRELOAD, ref.WS_EXTEST, ref.WS_INTEST))
+        cases.append((rng.randint(1, 1000), rng.randint(1, 4), instructions))
+    replies = driver(binary, [f"wlbist {seed} {patterns} {','.join(map(str, ins))}" for seed, patterns, ins in cases])
+    refused = 0
+    for (seed, patterns, instructions), reply in zip(cases, replies):
+        fields = reply.split(" | ")[0].split()
+        what = f"seed {seed}, N {patterns}, instructions {instructions}"
+        if fields[0] != "wlbist":
+            check.expect(False, f"{what}: {reply}")
+            continue
+        serial = any(i in (ref.WS_PRELOAD, ref.WS_EXTEST, ref.WS_INTEST) for i in instructions)
+        check.expect((fields[1] == "refused") == serial, f"{what}: run {fields[1]}")
+        if serial:
+            refused += 1
+            continue
+        hosts = [field for field in fields[2:] if ":" in field]
+        transparent = any(instructions[k] == ref.WS_BYPASS for k in (0, 1, 3))
+        check.expect(len(hosts) == 4, f"{what}: {reply}")
+        for host in hosts:
+            node, flags = host.split(":")
+            check.expect(flags[0] == "1" and flags[2] == "1",
+                         f"{what}: host {node} kept signature off the joint prediction or failing ({reply})")
+            check.expect(transparent or flags[1] == "1",
+                         f"{what}: host {node} single-host prediction differs with every wrapper holding")
+        reports = int(fields[fields.index("reports") + 1])
+        check.expect(reports == 0, f"{what}: {reply}")
+    print(f"  wrapped_lbist: {len(cases)} runs, {refused} refused for a serial instruction", flush=True)
+    return check
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--driver", required=True, help="model driver binary")
@@ -1149,6 +1192,7 @@ def main():
         ("wrapped", lambda rng: check_wrapped(args.driver, rng, 250)),
         ("instructions", lambda rng: check_instructions(args.driver, rng, 300)),
         ("wrapped_flow", lambda rng: check_wrapped_flow(args.driver)),
+        ("wrapped_lbist", lambda rng: check_wrapped_lbist(args.driver, rng, 60)),
     )
     for index, (name, section) in enumerate(sections):
         if args.only and name not in args.only.split(","):
