@@ -262,8 +262,9 @@ struct HostDrive {
 
 // Root and hosts that keep the specification's timing, cycle by cycle, around testbench
 // wrappers at the pins, with the model checking every pin. mode 1 sets interconnect faults
-// in the model only, 2 on both sides, 3 sends host 0's update_wr a cycle late and 4 the
-// last node's WIR load a cycle late.
+// in the model only, 2 on both sides, 3 sends host 0's update_wr a cycle late, 4 the
+// last node's WIR load a cycle late and 5 resumes the root four cycles early after an
+// instruction change.
 struct Flow {
   int nodes;
   uint64_t mask;
@@ -348,7 +349,7 @@ struct Flow {
         d.wsi = d.shift_wr && ((after[k] >> (step - 1)) & 1);
       }
     }
-    root = end + (changed ? 9 : 1);
+    root = end + (changed ? (mode == 5 ? 5 : 9) : 1);
   }
 
   void send_pattern() {
@@ -544,6 +545,9 @@ void command_wflow(std::istream& in) {
     flow.send_config({{0, cpn::WP_EXTEST}, {1, cpn::WS_CLAMP}, {2, cpn::WS_BYPASS}, {3, cpn::WP_INTEST}}, 2);
     flow.send_pattern();
     flow.send_pattern();
+    flow.send_config({{0, cpn::WS_PRELOAD}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WS_CLAMP}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
     flow.send_config({{0, cpn::WS_PRELOAD}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
     flow.send_pattern();
     flow.send_config({{0, cpn::WS_BYPASS}, {1, cpn::WS_BYPASS}, {2, cpn::WS_BYPASS}, {3, cpn::WS_BYPASS}}, 2);

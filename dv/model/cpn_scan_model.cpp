@@ -466,6 +466,7 @@ void ScanBench::reset() {
   for (WrapperState& wrapper : model_wrappers_) wrapper.reset();
   wrapper_error_ = 0;
   wir_base_.clear();
+  pending_gaps_.clear();
   config_refusal_.clear();
   instruction_changed_ = false;
   run_active_ = false;
@@ -613,8 +614,48 @@ bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
       wrapper.wir_shift = opcode;
     }
   }
+  if (instruction_changed_)
+    for (int k = 0; k < num_nodes_; ++k) {
+      HostState& host = hosts_[k];
+      if (!host.queue.empty() && host.queue.back().wir_load && host.queue.back().pattern == config_count_) continue;
+      ExpectedScan gap;
+      gap.root_gap = true;
+      gap.pattern = config_count_;
+      host.queue.push_back(gap);
+    }
   ++config_count_;
   return true;
+}
+
+// The first word a host sees after an instruction change: the end marker left the root in
+// cycle t = base - 3, and the root sent nothing before t + 9, so the host acts no earlier
+// than base + k + 9. The check waits until some host's load has given the base.
+void ScanBench::note_activity(int node, uint64_t cycle, const char* what) {
+  HostState& host = hosts_[node];
+  if (host.gap_config < 0) return;
+  pending_gaps_.push_back({host.gap_config, node, cycle, what});
+  host.gap_config = -1;
+  check_gaps();
+}
+
+void ScanBench::check_gaps() {
+  char text[256];
+  for (auto it = pending_gaps_.begin(); it != pending_gaps_.end();) {
+    auto known = wir_base_.find(static_cast<uint32_t>(it->config));
+    if (known == wir_base_.end()) {
+      ++it;
+      continue;
+    }
+    const int64_t earliest = known->second + it->node + WIR_ROOT_GAP + 1;
+    if (static_cast<int64_t>(it->cycle) < earliest) {
+      snprintf(text, sizeof text,
+               "scan: host %d %s in cycle %lu, inside the root's gap after an instruction change "
+               "(nothing before cycle %ld)",
+               it->node, it->what, static_cast<unsigned long>(it->cycle), static_cast<long>(earliest));
+      report(text);
+    }
+    it = pending_gaps_.erase(it);
+  }
 }
 
 bool ScanBench::accept_stream(const std::vector<uint32_t>& payload) {
@@ -806,6 +847,10 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
   const bool wrapped = is_wrapped(node);
   const uint32_t internal_mask = wrapped ? width_mask(channels_ - WRAP_WBR_CHAINS) : 0xFFFFFFFFu;
   const uint32_t core_before = wrapped && host.core_cycle == cycle ? host.core_scan_before : core.scan_out();
+  while (!host.queue.empty() && host.queue.front().root_gap) {
+    host.gap_config = static_cast<int64_t>(host.queue.front().pattern);
+    host.queue.pop_front();
+  }
 
   // Close a capture window that has ended
   if (host.window_open && !capture) {
@@ -829,15 +874,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
     bool at_marker = !host.queue.empty() && host.queue.front().lbist;
     if (!host.started && at_marker && shift) {
       host.started = true;
-      if (host.wir_done && cycle < host.wir_end + 4) {
-        snprintf(text, sizeof text,
-                 "lbist: host %d starts its run %lu cycles after its WIR load ended, the root gap "
-                 "allows no marker before cycle %lu",
-                 node, static_cast<unsigned long>(cycle - host.wir_end),
-                 static_cast<unsigned long>(host.wir_end + 4));
-        report(text);
-      }
-      host.wir_done = false;
+      note_activity(node, cycle, "starts a logic BIST run");
       run_cycle(node, scan_in, shift, capture, ce, cycle);
       return core.scan_out();
     }
@@ -882,15 +919,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       }
       host.queue.pop_front();
     }
-    if (host.wir_done && cycle < host.wir_end + 4) {
-      snprintf(text, sizeof text,
-               "scan: host %d shifts %lu cycles after its WIR load ended, the root gap allows no "
-               "word before cycle %lu",
-               node, static_cast<unsigned long>(cycle - host.wir_end),
-               static_cast<unsigned long>(host.wir_end + 4));
-      report(text);
-    }
-    host.wir_done = false;
+    note_activity(node, cycle, "shifts");
     // Check the quiet gap after the previous capture marker
     if (host.window_gap >= 0) {
       if (cycle < host.window_start + host.window_gap + 1) {
@@ -937,13 +966,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
                    node, wir_name(window.instruction), static_cast<unsigned long>(cycle));
           report(text);
         }
-        if (host.wir_done && cycle < host.wir_end + 4 + (test ? 1 : 0)) {
-          snprintf(text, sizeof text,
-                   "scan: host %d opens a capture window %lu cycles after its WIR load ended",
-                   node, static_cast<unsigned long>(cycle - host.wir_end));
-          report(text);
-        }
-        host.wir_done = false;
+        note_activity(node, test ? cycle - num_nodes_ + node : cycle, "opens a capture window");
 
         // Every host sees the marker one cycle after the host before it, and one under a
         // test instruction opens its window as node N - 1 would
@@ -1291,6 +1314,12 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
   HostState& host = hosts_[node];
   char text[256];
   const unsigned long at = static_cast<unsigned long>(cycle);
+
+  // The configuration of an instruction change has taken effect at a host with no load
+  while (!host.queue.empty() && host.queue.front().root_gap) {
+    host.gap_config = static_cast<int64_t>(host.queue.front().pattern);
+    host.queue.pop_front();
+  }
   if (static_cast<int>(shift_wr) + capture_wr + update_wr > 1) {
     snprintf(text, sizeof text, "wsp: host %d raises more than one of shift_wr, capture_wr, update_wr (cycle %lu)",
              node, at);
@@ -1304,11 +1333,14 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
       host.wir_step = 0;
       host.wir_opcode = static_cast<int>(load.scan_in);
       host.wir_readback = static_cast<int>(load.out);
+      host.wir_config = static_cast<int64_t>(load.pattern);
+      note_activity(node, cycle, "starts a WIR load");
       const int64_t base = static_cast<int64_t>(cycle) - node;
       auto known = wir_base_.find(load.pattern);
       if (known == wir_base_.end()) {
         wir_base_[load.pattern] = base;
         if (wir_base_.size() > 64) wir_base_.erase(wir_base_.begin());
+        check_gaps();
       } else if (known->second != base) {
         snprintf(text, sizeof text,
                  "wsp: host %d starts its WIR load in cycle %lu, %ld cycles off the one-cycle-per-node "
@@ -1337,7 +1369,7 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
     if (++host.wir_step == WIR_LOAD_LENGTH) {
       host.wir_step = -1;
       host.wir_end = cycle;
-      host.wir_done = true;
+      host.gap_config = host.wir_config;
       host.pin_opcode_before = host.pin_opcode;
       host.pin_opcode = host.wir_opcode;
       ++wir_loads_seen_;
@@ -1377,13 +1409,7 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
         }
         host.window_gap = -1;
       }
-      if (host.wir_done && cycle < host.wir_end + 4) {
-        snprintf(text, sizeof text, "wsp: host %d shifts %lu cycles after its WIR load ended, the root gap "
-                 "allows no word before %lu", node, static_cast<unsigned long>(cycle - host.wir_end),
-                 static_cast<unsigned long>(host.wir_end + 4));
-        report(text);
-      }
-      host.wir_done = false;
+      note_activity(node, cycle, "shifts on the WSP");
       host.queue.pop_front();
       ++serial_shifts_seen_;
       ++shifts_seen_;

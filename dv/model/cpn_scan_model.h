@@ -191,6 +191,7 @@ struct ExpectedScan {
   int instruction = WS_BYPASS;  // decoded instruction the host runs this shift or window under
   bool wir_load = false;        // a WIR load of 6 cycles at the WSP (scan_in holds the new opcode,
                                 // out the opcode the wrapper is predicted to show)
+  bool root_gap = false;        // an instruction change took effect here with no load at this host
 };
 
 // A failing shift the model predicted
@@ -493,7 +494,8 @@ class ScanBench {
     int wir_readback = 0;
     int64_t wir_base = -1;          // first load cycle minus the node index, per CONFIG
     uint64_t wir_end = 0;           // last cycle of the latest load
-    bool wir_done = false;
+    int64_t wir_config = -1;        // CONFIG of the load in progress
+    int64_t gap_config = -1;        // CONFIG whose root gap the host's next action must respect
     bool last_wsi = false;
     bool update_seen = false;       // test window: update_wr seen, capture_wr next
     uint64_t update_cycle = 0;
@@ -534,6 +536,8 @@ class ScanBench {
   std::vector<uint32_t> model_func_out() const;
   void latch_model_state(int node);
   LbistWrap lbist_wrap(int node, int opcode) const;
+  void note_activity(int node, uint64_t cycle, const char* what);
+  void check_gaps();
   uint32_t run_core_in(int node, int opcode) const;
   void compressed_frames(int node, size_t available);
   void finish_pattern();
@@ -607,6 +611,13 @@ class ScanBench {
   uint64_t serial_shifts_seen_ = 0;
   uint64_t updates_seen_ = 0;
   std::map<uint32_t, int64_t> wir_base_;
+  struct PendingGap {
+    int64_t config;
+    int node;
+    uint64_t cycle;
+    const char* what;
+  };
+  std::vector<PendingGap> pending_gaps_;
   std::vector<uint32_t> run_func_in_;  // interconnect before the edge of run_func_cycle_
   uint64_t run_func_cycle_ = UINT64_MAX;  // per CONFIG: first WIR load cycle minus node index
 };

@@ -1099,13 +1099,15 @@ def check_wrapped_flow(binary):
     """CONFIGs and patterns under every class of instruction through hosts that keep the
     specification's timing, around wrappers at the pins, at 4 and 64 nodes. Clean runs
     and interconnect faults set on both sides pass; a fault the pins lack, a late
-    update_wr and a late WIR load are each reported."""
+    update_wr, a late WIR load and a root that breaks its gap are each reported."""
     check = Check("wrapped_flow")
-    sizes = ((4, 0xB, 12), (64, 0xC000000180000007, 16))
+    sizes = ((4, 0xB, 14), (64, 0xC000000180000007, 16))
     modes = {0: "clean", 1: "fault in the model only", 2: "fault on both sides",
-             3: "update_wr one cycle late", 4: "WIR load one cycle late"}
+             3: "update_wr one cycle late", 4: "WIR load one cycle late",
+             5: "root resumed four cycles early after an instruction change"}
+    # At 64 nodes no host shifts the first frames, so an early root shows at 4 nodes only
     cases = [(nodes, mask, loads, seed, mode) for nodes, mask, loads in sizes
-             for seed in (1, 2, 3) for mode in modes]
+             for seed in (1, 2, 3) for mode in modes if mode != 5 or nodes == 4]
     replies = driver(binary, [f"wflow {n} {m:x} {seed} {mode}" for n, m, _, seed, mode in cases])
     for (nodes, mask, loads, seed, mode), reply in zip(cases, replies):
         fields = reply.split(" | ")[0].split()
