@@ -142,7 +142,7 @@ void lbist_core_step(LbistSequence& sequence, CoreModel& core, int channels, Lbi
       if (!wrapped)
         core.capture(sequence.ce());
       else if (core_clocked)
-        core.capture(sequence.ce() & internal_mask, wrap->core_in, internal);
+        core.capture(sequence.ce() & internal_mask, wrapper_holds_inputs(opcode) ? wrap->core_in : 0, internal);
       sequence.step(0);
       break;
     case LbistSequence::DONE:

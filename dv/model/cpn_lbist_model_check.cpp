@@ -269,14 +269,16 @@ struct Flow {
   int nodes;
   uint64_t mask;
   int mode;
-  int channels = 8, internal = 6, frame_bits = 32;
+  int channels = 8, internal = 6, frame_bits = 128;
   std::vector<std::string> reports;
   cpn::ScanBench bench;
+  cpn::PatternGen gen;
   std::mt19937_64 rng;
   std::vector<std::map<uint64_t, HostDrive>> drive;
   std::vector<cpn::InterconnectFault> faults;
   std::vector<int> order;
   uint64_t root = 10;
+  uint64_t last_config_end = 0;
   bool toggle = false;  // the driver inverts every cycle
 
   Flow(int nodes_, uint64_t mask_, int seed, int mode_)
@@ -284,11 +286,17 @@ struct Flow {
         mask(mask_),
         mode(mode_),
         bench(nodes_, 32, 8, 8, [this](const std::string& m) { reports.push_back(m); }),
+        gen(nodes_, 8, static_cast<uint64_t>(seed) * 7 + 1),
         rng(static_cast<uint64_t>(seed)),
         drive(nodes_) {
     bench.set_wrapped(mask);
+    gen.set_wrapped(mask);
     for (int k = 0; k < nodes; ++k)
-      for (int c = 0; c < internal; ++c) bench.set_chain_length(k, c, 3 + static_cast<int>(rng() % 6));
+      for (int c = 0; c < internal; ++c) {
+        const int length = 3 + static_cast<int>(rng() % 6);
+        bench.set_chain_length(k, c, length);
+        gen.core(k).set_chain_length(c, length);
+      }
     for (int k = 0; k < nodes; ++k)
       if ((mask >> k) & 1) order.push_back(k);
     if ((mode == 1 || mode == 2) && order.size() >= 3) {
@@ -320,11 +328,13 @@ struct Flow {
       record.length = serial ? cpn::WRAP_CELLS : 9;
       record.capture = capture;
       record.capture_ce_mask = 0xFF;
+      record.compare = true;
       record.slot_offset = offset;
-      offset += record.channels;
+      offset += record.slot_bits();
       records.push_back({k, record});
     }
-    std::vector<uint32_t> payload = cpn::config_payload(nodes > 4 ? nodes : 16, frame_bits, true, records);
+    const int frames = nodes > 4 ? nodes : 16;
+    std::vector<uint32_t> payload = cpn::config_payload(frames, frame_bits, true, records);
     std::vector<int> before(nodes), after(nodes, 0);
     for (int k = 0; k < nodes; ++k) before[k] = bench.loaded_instruction(k);
     for (const auto& [k, instruction] : instructions) after[k] = instruction;
@@ -332,6 +342,12 @@ struct Flow {
       reports.push_back("config refused: " + bench.config_refusal());
       return;
     }
+    cpn::NetConfig next;
+    next.frames = frames;
+    next.frame_bits = frame_bits;
+    next.node.assign(nodes, NodeConfig());
+    for (const auto& [k, record] : records) next.node[k] = record;
+    gen.set_config(next);
     root += payload.size();  // the records go down the chain
     const uint64_t end = root;
     bool changed = false;
@@ -350,13 +366,13 @@ struct Flow {
       }
     }
     root = end + (changed ? (mode == 5 ? 5 : 9) : 1);
+    last_config_end = end;
   }
 
   void send_pattern() {
     const cpn::NetConfig& config = bench.config();
     const int frames = config.frames;
-    std::vector<uint32_t> words(frames);
-    for (uint32_t& word : words) word = static_cast<uint32_t>(rng());
+    const std::vector<uint32_t> words = gen.pattern();
     bench.accept_stream(words);
     bool test = false;
     int max_capture = 0;
@@ -367,9 +383,14 @@ struct Flow {
       max_capture = std::max(max_capture, node.capture);
       const bool serial = cpn::wir_serial(node.instruction);
       for (int f = frames - node.length; f < frames; ++f) {
-        HostDrive& d = drive[k][root + f + k + 3];
+        // The host shifts when the word that completes its slot has reached it
+        const uint64_t first_bit = static_cast<uint64_t>(f) * frame_bits + node.slot_offset;
+        const uint64_t last_word = (first_bit + node.slot_bits() - 1) / 32;
+        HostDrive& d = drive[k][root + last_word + k + 3];
         d.set = true;
-        const uint32_t bits = (words[f] >> node.slot_offset) & low_mask(node.channels);
+        uint32_t bits = 0;
+        for (int c = 0; c < node.channels; ++c)
+          bits |= ((words[(first_bit + c) / 32] >> ((first_bit + c) % 32)) & 1) << c;
         if (serial) {
           d.shift_wr = true;
           d.wsi = bits & 1;
@@ -380,7 +401,7 @@ struct Flow {
         }
       }
     }
-    const uint64_t marker = root + frames;
+    const uint64_t marker = root + words.size();
     for (int k = 0; k < nodes; ++k) {
       const NodeConfig& node = config.node[k];
       if (!node.active) continue;
@@ -504,11 +525,16 @@ struct Flow {
   }
 
   std::string summary(const std::vector<PinWrapper>& wrappers) const {
-    char item[160];
+    // Idle here means every shift, window and run seen; failure logs and results have no
+    // egress port to go to
+    const bool idle = bench.pending_text().find("pending") == std::string::npos &&
+                      bench.lbist_state() != cpn::ScanBench::LbistState::RUNNING;
+    char item[200];
     std::snprintf(item, sizeof item,
-                  " reports %zu idle %d loads %" PRIu64 " serial %" PRIu64 " updates %" PRIu64 " differ %d",
-                  reports.size(), bench.idle() ? 1 : 0, bench.wir_loads_seen(), bench.serial_shifts_seen(),
-                  bench.updates_seen(), differ(wrappers));
+                  " reports %zu idle %d loads %" PRIu64 " serial %" PRIu64 " updates %" PRIu64
+                  " differ %d failing %zu",
+                  reports.size(), idle ? 1 : 0, bench.wir_loads_seen(), bench.serial_shifts_seen(),
+                  bench.updates_seen(), differ(wrappers), bench.failing_shift_list().size());
     std::string text = item;
     for (size_t r = 0; r < reports.size() && r < 5; ++r) text += " | " + reports[r];
     return text;
@@ -566,14 +592,34 @@ void command_wflow(std::istream& in) {
     flow.send_pattern();
     flow.send_pattern();
   }
+
+  // A logic BIST run right behind an instruction change
+  flow.send_config(pick(cpn::WS_SAFE, cpn::WS_BYPASS), 2);
+  std::vector<cpn::LbistRecord> records;
+  for (const auto& [k, instruction] : pick(cpn::WS_SAFE, cpn::WS_BYPASS)) {
+    cpn::LbistRecord record;
+    record.host = k;
+    record.seed = static_cast<uint32_t>(flow.rng()) | 1u;
+    records.push_back(record);
+  }
+  const std::vector<uint32_t> joint = flow.bench.lbist_signatures(records, 2);
+  for (size_t r = 0; r < records.size(); ++r) records[r].expected = joint[r];
+  const bool accepted = flow.send_lbist(records, 2);
   flow.run(wrappers);
-  std::printf("wflow%s\n", flow.summary(wrappers).c_str());
+  int lbist_bad = accepted ? 0 : 1;
+  for (size_t r = 0; r < records.size() && accepted; ++r) {
+    const std::optional<cpn::LbistEntry> kept = flow.bench.lbist_kept(records[r].host);
+    lbist_bad += !(kept && kept->pass && kept->signature == joint[r]);
+  }
+  std::printf("wflow lbist_bad %d%s\n", lbist_bad, flow.summary(wrappers).c_str());
 }
 
 // wlbist: a logic BIST run of every host of a 4-node network with nodes 0, 1 and 3
 // wrapped, under the instructions given (one per node) after a pattern, with the driver
-// toggling wherever node 0 holds its inputs and outputs and captures none. Prints the model's reports, whether each host's kept signature equals the joint
-// prediction and the single-host one, and whether the run was refused.
+// toggling wherever node 0 holds its inputs and outputs and captures none. Prints whether
+// the run was accepted, for each host whether its kept signature equals the prediction of
+// the whole run, whether that equals its own prediction and whether it passed, then the
+// model's reports.
 void command_wlbist(std::istream& in) {
   int seed = 1, patterns = 3;
   std::string list;

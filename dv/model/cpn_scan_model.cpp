@@ -247,16 +247,151 @@ std::vector<uint32_t> interconnect_inputs(uint64_t wrapped, const std::vector<ui
 }
 
 // ---------------------------------------------------------------------------
+// Wrapped network: shifts, capture windows and the interconnect, for the checker's
+// model and the stimulus generator alike
+// ---------------------------------------------------------------------------
+
+// Functional outputs of every node from the wrappers and cores, with the interconnect
+// settled (a bridge can feed a net back into itself)
+std::vector<uint32_t> network_func_out(const NetworkView& net) {
+  std::vector<uint32_t> out(net.num_nodes, 0), in(net.num_nodes, 0);
+  if (net.wrapped == 0) return out;
+  for (int pass = 0; pass < 2 * net.num_nodes + 2; ++pass) {
+    std::vector<uint32_t> next(net.num_nodes, 0);
+    for (int k = 0; k < net.num_nodes; ++k) {
+      if (!((net.wrapped >> k) & 1)) continue;
+      const WrapperState& wrapper = (*net.wrappers)[k];
+      const uint32_t state = (*net.cores)[k].core_state(net.channels - WRAP_WBR_CHAINS);
+      next[k] = wrapper.func_out(wrap_core_out(wrapper.core_in(in[k]), state));
+    }
+    in = interconnect_inputs(net.wrapped, next, net.driver, *net.faults);
+    if (next == out && pass > 0) break;
+    out = next;
+  }
+  return out;
+}
+
+// One shift of a host under its instruction; returns the scan-out it takes
+uint32_t network_shift(const NetworkView& net, const NetConfig& config, int node, uint32_t scan_in,
+                       uint32_t ce) {
+  CoreModel& core = (*net.cores)[node];
+  const int opcode = config.node[node].instruction;
+  if (!((net.wrapped >> node) & 1)) {
+    // A bare core under a serial instruction sees nothing, and its wso is tied low
+    if (wir_serial(opcode)) return 0;
+    const uint32_t out = core.scan_out();
+    core.shift(scan_in, ce);
+    return out;
+  }
+  WrapperState& wrapper = (*net.wrappers)[node];
+  const int internal = net.channels - WRAP_WBR_CHAINS;
+  const uint32_t internal_mask = width_mask(internal);
+
+  // Serial: the whole WBR between wsi and wso
+  if (wir_serial(opcode)) {
+    const uint32_t out = wrapper.shift[0];
+    for (int i = 0; i + 1 < WRAP_CELLS; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+    wrapper.shift[WRAP_CELLS - 1] = scan_in & 1;
+    return out;
+  }
+
+  // Internal chains on the low channels, WBR chains above them under a parallel instruction
+  uint32_t out = core.scan_out() & internal_mask;
+  if (opcode != WP_EXTEST) core.shift(scan_in & internal_mask, ce & internal_mask);
+  if (wir_parallel(opcode)) {
+    for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+      const auto [first, count] = wbr_chain_cells(c);
+      const int channel = internal + c;
+      out |= static_cast<uint32_t>(wrapper.shift[first]) << channel;
+      if (!((ce >> channel) & 1)) continue;
+      for (int i = first; i + 1 < first + count; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+      wrapper.shift[first + count - 1] = (scan_in >> channel) & 1;
+    }
+  }
+  return out;
+}
+
+// Every capture window of a pattern in absolute order from the capture marker leaving
+// the root (cycle 0): a host under a functional instruction captures in cycles k + 3 to
+// k + 2 + C_k, one under a test instruction updates in N + 2 and captures in N + 3 to
+// N + 1 + C_k. Wrapped cores capture with their inputs, so the interconnect is evaluated
+// before every edge.
+void network_windows(const NetworkView& net, const NetConfig& config) {
+  const int internal = net.channels - WRAP_WBR_CHAINS;
+  const uint32_t channel_mask = width_mask(net.channels);
+  const int nodes = net.num_nodes;
+  int last = 0;
+  for (int k = 0; k < nodes; ++k) {
+    const NodeConfig& node = config.node[k];
+    if (node.active) last = std::max(last, (wir_test(node.instruction) ? nodes + 1 : k + 2) + node.capture);
+  }
+  for (int u = 3; u <= last; ++u) {
+    const std::vector<uint32_t> func_in =
+        interconnect_inputs(net.wrapped, network_func_out(net), net.driver, *net.faults);
+    std::vector<std::pair<int, uint32_t>> captured;
+    for (int k = 0; k < nodes; ++k) {
+      const NodeConfig& node = config.node[k];
+      if (!node.active) continue;
+      const int opcode = node.instruction;
+      const bool test = wir_test(opcode);
+      const int first = test ? nodes + 3 : k + 3;
+      const int final_cycle = test ? nodes + 1 + node.capture : k + 2 + node.capture;
+      if (!((net.wrapped >> k) & 1)) {
+        if (u >= first && u <= final_cycle) (*net.cores)[k].capture(node.capture_ce_mask & channel_mask);
+        continue;
+      }
+      WrapperState& wrapper = (*net.wrappers)[k];
+      const uint32_t core_in = wrapper.core_in(func_in[k]);
+      const uint32_t core_out = wrap_core_out(core_in, (*net.cores)[k].core_state(internal));
+
+      // Update alone, then the boundary's capture with the core's first
+      if (test && u == nodes + 2) wrapper.update = wrapper.shift;
+      if (test && u == first) {
+        for (int i = 0; i < WRAP_INPUTS; ++i)
+          wrapper.shift[i] = wir_extest(opcode) ? (func_in[k] >> i) & 1 : wrapper.update[i];
+        for (int o = 0; o < WRAP_OUTPUTS; ++o) wrapper.shift[WRAP_INPUTS + o] = (core_out >> o) & 1;
+      }
+      if (!wir_extest(opcode) && u >= first && u <= final_cycle)
+        captured.push_back({k, wrapper_holds_inputs(wrapper.decoded()) ? core_in : 0});
+    }
+
+    // The cores capture at the edge that ends the cycle
+    for (const auto& [k, core_in] : captured)
+      (*net.cores)[k].capture(config.node[k].capture_ce_mask & channel_mask & width_mask(internal), core_in,
+                              internal);
+  }
+}
+
+// ---------------------------------------------------------------------------
 // Stimulus
 // ---------------------------------------------------------------------------
 
 PatternGen::PatternGen(int num_nodes, int channels, uint64_t seed) : channels_(channels), rng_(seed) {
   for (int k = 0; k < num_nodes; ++k) cores_.emplace_back(k, channels, 1);
+  wrappers_.resize(num_nodes);
   config_.node.resize(num_nodes);
   node_mismatch_.assign(num_nodes, 0.0);
   last_inputs_.resize(num_nodes);
   last_scan_in_.resize(num_nodes);
   last_outputs_.resize(num_nodes);
+}
+
+void PatternGen::set_config(const NetConfig& config) {
+  for (size_t k = 0; k < config.node.size() && k < wrappers_.size(); ++k)
+    if (k < config_.node.size() && config.node[k].instruction != config_.node[k].instruction)
+      wrappers_[k].wir = config.node[k].instruction;
+  config_ = config;
+}
+
+void PatternGen::sync(const ScanBench& bench) {
+  for (size_t k = 0; k < cores_.size(); ++k) {
+    cores_[k] = bench.model_core(static_cast<int>(k));
+    wrappers_[k] = bench.wrapper(static_cast<int>(k));
+  }
+}
+
+NetworkView PatternGen::view() {
+  return {static_cast<int>(cores_.size()), channels_, wrapped_, driver_, &no_faults_, &cores_, &wrappers_};
 }
 
 void PatternGen::set_compressed_inputs(int node, std::vector<uint32_t> inputs_per_used_frame) {
@@ -307,7 +442,7 @@ std::vector<uint32_t> PatternGen::pattern(double mismatch_rate, double unmask_ra
     for (int f = first_frame; f < frames; ++f) {
       uint64_t base = static_cast<uint64_t>(f) * frame_bits + node.slot_offset;
       uint32_t scan_in = static_cast<uint32_t>(rng_()) & width_mask(w);
-      uint32_t out = cores_[k].scan_out();
+      const uint32_t out = network_shift(view(), config_, static_cast<int>(k), scan_in & channel_mask, ce);
       for (int c = 0; c < w; ++c) {
         words[(base + c) / 32] &= ~(1u << ((base + c) % 32));
         set_bit(base + c, (scan_in >> c) & 1);
@@ -325,16 +460,11 @@ std::vector<uint32_t> PatternGen::pattern(double mismatch_rate, double unmask_ra
           set_bit(m, mask);
         }
       }
-      cores_[k].shift(scan_in & channel_mask, ce);
     }
   }
 
   // Capture in every active host
-  for (size_t k = 0; k < config_.node.size(); ++k) {
-    const NodeConfig& node = config_.node[k];
-    if (!node.active) continue;
-    for (int i = 0; i < node.capture; ++i) cores_[k].capture(node.capture_ce_mask & channel_mask);
-  }
+  network_windows(view(), config_);
   given_inputs_.clear();
   given_compare_.clear();
   return words;
@@ -390,7 +520,7 @@ void PatternGen::compressed_slots(int k, double mismatch_rate, double unmask_rat
     // Shift j: scan_in from the register, compare on the compacted scan-out
     const int j = u - warmup;
     const uint32_t scan_in = decompress_channels(state, 32) & width & channel_mask;
-    const uint8_t outputs = compact(cores_[k].scan_out() & width);
+    const uint8_t outputs = compact(network_shift(view(), config_, k, scan_in, ce) & width);
     last_scan_in_[k].push_back(scan_in);
     last_outputs_[k].push_back(outputs);
     if (node.compare) {
@@ -409,7 +539,6 @@ void PatternGen::compressed_slots(int k, double mismatch_rate, double unmask_rat
         put(base + inputs + COMPACT_OUTPUTS + o, mask >> o);
       }
     }
-    cores_[k].shift(scan_in, ce);
   }
 }
 
@@ -429,7 +558,6 @@ ScanBench::ScanBench(int num_nodes, int bus_width, int channels, int log_depth, 
   }
   hosts_.resize(num_nodes);
   model_wrappers_.resize(num_nodes);
-  model_states_.assign(num_nodes, 0);
   reset();
 }
 
@@ -452,15 +580,12 @@ void ScanBench::reset() {
   // The cores keep their contents, and so do the snapshots of their loaded chains
   for (auto& host : hosts_) {
     std::vector<std::vector<uint8_t>> loaded = std::move(host.loaded);
-    const uint32_t latched = host.latched_state;
     host = HostState();
     host.loaded = std::move(loaded);
-    host.latched_state = latched;
   }
   for (int k = 0; k < num_nodes_; ++k) {
     hosts_[k].next_frame = -1;
     model_cores_[k] = pin_cores_[k];
-    model_states_[k] = hosts_[k].latched_state;
   }
   // wrstn takes every wrapper back to WS_BYPASS with U at the safe values
   for (WrapperState& wrapper : model_wrappers_) wrapper.reset();
@@ -1187,30 +1312,22 @@ void ScanBench::set_wrapped(uint64_t mask) {
 
 void ScanBench::set_wrapper_wir(int node, int opcode) { model_wrappers_[node].wir = opcode & 0xF; }
 
-uint32_t ScanBench::core_state(int node) const { return hosts_[node].latched_state; }
-
-void ScanBench::latch_model_state(int node) {
-  model_states_[node] = model_cores_[node].core_state(channels_ - WRAP_WBR_CHAINS);
+uint32_t ScanBench::core_state(int node) const {
+  return pin_cores_[node].core_state(channels_ - WRAP_WBR_CHAINS);
 }
 
-// Functional outputs of every node from the model's wrappers and cores, with the
-// interconnect settled (a bridge can feed a net back into itself)
-std::vector<uint32_t> ScanBench::model_func_out() const {
-  std::vector<uint32_t> out(num_nodes_, 0), in(num_nodes_, 0);
-  if (wrapped_ == 0) return out;
-  for (int pass = 0; pass < 2 * num_nodes_ + 2; ++pass) {
-    std::vector<uint32_t> next(num_nodes_, 0);
-    for (int k = 0; k < num_nodes_; ++k) {
-      if (!is_wrapped(k)) continue;
-      const WrapperState& wrapper = model_wrappers_[k];
-      const uint32_t core_in = wrapper.core_in(in[k]);
-      next[k] = wrapper.func_out(wrap_core_out(core_in, model_states_[k]));
-    }
-    in = interconnect_inputs(wrapped_, next, driver_, faults_);
-    if (next == out && pass > 0) break;
-    out = next;
-  }
-  return out;
+std::vector<uint32_t> ScanBench::model_func_out() const { return network_func_out(model_view()); }
+
+uint32_t ScanBench::model_shift(int node, uint32_t scan_in, uint32_t ce) {
+  return network_shift(model_view(), config_, node, scan_in, ce);
+}
+
+void ScanBench::model_windows() { network_windows(model_view(), config_); }
+
+NetworkView ScanBench::model_view() const {
+  return {num_nodes_, channels_, wrapped_, driver_, &faults_,
+          const_cast<std::vector<CoreModel>*>(&model_cores_),
+          const_cast<std::vector<WrapperState>*>(&model_wrappers_)};
 }
 
 uint32_t ScanBench::predicted_func_out(int node) const { return model_func_out()[node]; }
@@ -1218,95 +1335,6 @@ uint32_t ScanBench::predicted_func_out(int node) const { return model_func_out()
 uint32_t ScanBench::predicted_core_in(int node) const {
   const std::vector<uint32_t> in = interconnect_inputs(wrapped_, model_func_out(), driver_, faults_);
   return model_wrappers_[node].core_in(in[node]);
-}
-
-uint32_t ScanBench::model_shift(int node, uint32_t scan_in, uint32_t ce) {
-  CoreModel& core = model_cores_[node];
-  const int opcode = config_.node[node].instruction;
-  if (!is_wrapped(node)) {
-    // A bare core under a serial instruction sees nothing, and its wso is tied low
-    if (wir_serial(opcode)) return 0;
-    const uint32_t out = core.scan_out();
-    core.shift(scan_in, ce);
-    return out;
-  }
-  WrapperState& wrapper = model_wrappers_[node];
-  const int internal = channels_ - WRAP_WBR_CHAINS;
-  const uint32_t internal_mask = width_mask(internal);
-
-  // Serial: the whole WBR between wsi and wso
-  if (wir_serial(opcode)) {
-    const uint32_t out = wrapper.shift[0];
-    for (int i = 0; i + 1 < WRAP_CELLS; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
-    wrapper.shift[WRAP_CELLS - 1] = scan_in & 1;
-    return out;
-  }
-
-  // Internal chains on the low channels, WBR chains above them under a parallel instruction
-  uint32_t out = core.scan_out() & internal_mask;
-  if (opcode != WP_EXTEST) core.shift(scan_in & internal_mask, ce & internal_mask);
-  if (wir_parallel(opcode)) {
-    for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
-      const auto [first, count] = wbr_chain_cells(c);
-      const int channel = internal + c;
-      out |= static_cast<uint32_t>(wrapper.shift[first]) << channel;
-      if (!((ce >> channel) & 1)) continue;
-      for (int i = first; i + 1 < first + count; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
-      wrapper.shift[first + count - 1] = (scan_in >> channel) & 1;
-    }
-  }
-  return out;
-}
-
-// Every capture window of the pattern in absolute order from the capture marker leaving
-// the root (cycle 0): a host under a functional instruction captures in cycles k + 3 to
-// k + 2 + C_k, one under a test instruction updates in N + 2 and captures in N + 3 to
-// N + 1 + C_k. Wrapped cores capture with their inputs, so the interconnect is evaluated
-// before every edge.
-void ScanBench::model_windows() {
-  const int internal = channels_ - WRAP_WBR_CHAINS;
-  const uint32_t channel_mask = width_mask(channels_);
-  int last = 0;
-  for (int k = 0; k < num_nodes_; ++k) {
-    const NodeConfig& node = config_.node[k];
-    if (node.active) last = std::max(last, (wir_test(node.instruction) ? num_nodes_ + 1 : k + 2) + node.capture);
-  }
-  for (int u = 3; u <= last; ++u) {
-    const std::vector<uint32_t> func_out = model_func_out();
-    const std::vector<uint32_t> func_in = interconnect_inputs(wrapped_, func_out, driver_, faults_);
-    std::vector<std::pair<int, uint32_t>> captured;
-    for (int k = 0; k < num_nodes_; ++k) {
-      const NodeConfig& node = config_.node[k];
-      if (!node.active) continue;
-      const int opcode = node.instruction;
-      const bool test = wir_test(opcode);
-      const int first = test ? num_nodes_ + 3 : k + 3;
-      const int final_cycle = test ? num_nodes_ + 1 + node.capture : k + 2 + node.capture;
-      if (!is_wrapped(k)) {
-        if (u >= first && u <= final_cycle) model_cores_[k].capture(node.capture_ce_mask & channel_mask);
-        continue;
-      }
-      WrapperState& wrapper = model_wrappers_[k];
-      const uint32_t core_in = wrapper.core_in(func_in[k]);
-      const uint32_t core_out = wrap_core_out(core_in, model_states_[k]);
-
-      // Update alone, then the boundary's capture with the core's first
-      if (test && u == num_nodes_ + 2) wrapper.update = wrapper.shift;
-      if (test && u == first) {
-        for (int i = 0; i < WRAP_INPUTS; ++i)
-          wrapper.shift[i] = wir_extest(opcode) ? (func_in[k] >> i) & 1 : wrapper.update[i];
-        for (int o = 0; o < WRAP_OUTPUTS; ++o) wrapper.shift[WRAP_INPUTS + o] = (core_out >> o) & 1;
-      }
-      if (!wir_extest(opcode) && u >= first && u <= final_cycle) captured.push_back({k, core_in});
-    }
-
-    // The cores capture at the edge that ends the cycle
-    for (const auto& [k, core_in] : captured) {
-      const uint32_t ce = config_.node[k].capture_ce_mask & channel_mask & width_mask(internal);
-      model_cores_[k].capture(ce, core_in, internal);
-      latch_model_state(k);
-    }
-  }
 }
 
 void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr,
@@ -1452,7 +1480,7 @@ uint32_t ScanBench::core_pins(int node, uint32_t core_si, bool core_shift, bool 
   const int internal = channels_ - WRAP_WBR_CHAINS;
   const uint32_t internal_mask = width_mask(internal);
   host.core_cycle = cycle;
-  host.core_state_before = host.latched_state;
+  host.core_state_before = core.core_state(internal);
   host.core_scan_before = core.scan_out();
   host.core_ce_pending = 0;
   if (core_shift)
@@ -1470,12 +1498,14 @@ uint32_t ScanBench::core_io(int node, uint32_t core_in, uint64_t cycle) {
   const int internal = channels_ - WRAP_WBR_CHAINS;
   host.core_in_seen = core_in;
   if (host.core_cycle == cycle && host.core_ce_pending) {
-    // Complete the capture of core_pins in this cycle with the inputs sampled before the edge
-    core.xor_inputs(host.core_ce_pending, core_in, internal);
-    host.latched_state = core.core_state(internal);
+    // Complete the capture of core_pins in this cycle with the inputs sampled before the
+    // edge, where the wrapper holds them
+    const int in_force = host.wir_end == cycle && wir_loads_seen_ > 0 ? host.pin_opcode_before : host.pin_opcode;
+    if (wrapper_holds_inputs(wir_listed(in_force) ? in_force : WS_BYPASS))
+      core.xor_inputs(host.core_ce_pending, core_in, internal);
     host.core_ce_pending = 0;
   }
-  return host.latched_state;
+  return core.core_state(internal);
 }
 
 void ScanBench::func_pins(int node, uint32_t func_in, uint32_t func_out, uint64_t cycle) {
@@ -1654,82 +1684,29 @@ uint32_t ScanBench::lbist_signature(int node, const NodeConfig& node_config, int
   return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask, nullptr, &wrap);
 }
 
-// Every armed host's run together, cycle by cycle with host k one cycle behind host k - 1,
-// so that wrapped cores capture what their neighbours drive at each edge
+// Every armed host's run; the hosts do not act on each other, since a wrapped core takes
+// its inputs into a capture only while its wrapper holds them
 std::vector<uint32_t> ScanBench::lbist_signatures(std::vector<LbistRecord> records, int patterns,
                                                   const NetConfig* net_config) const {
   const NetConfig& config = net_config ? *net_config : config_;
   std::sort(records.begin(), records.end(),
             [](const LbistRecord& a, const LbistRecord& b) { return a.host < b.host; });
-  const int internal = channels_ - WRAP_WBR_CHAINS;
-  std::vector<CoreModel> cores = model_cores_;
-  for (CoreModel& core : cores) core.set_unknown_channel(-1, 0);
-  std::vector<WrapperState> wrappers = model_wrappers_;
-  std::vector<uint32_t> states = model_states_;
-  std::vector<LbistSequence> sequences;
-  std::vector<LbistWrap> wraps(records.size());
-  uint64_t last = 0;
-  for (size_t r = 0; r < records.size(); ++r) {
-    const LbistRecord& record = records[r];
-    const NodeConfig& node = config.node.at(record.host);
-    sequences.emplace_back(node, channels_, patterns, record.seed, record.misr_mask);
-    last = std::max(last, static_cast<uint64_t>(record.host) + sequences.back().total_cycles());
-    if (!is_wrapped(record.host)) continue;
-    wrappers[record.host].wir = node.instruction;
-    wraps[r].wrapped = true;
-    wraps[r].instruction = wrappers[record.host].decoded();
-    wraps[r].internal_chains = internal;
-    wraps[r].wbr = wrappers[record.host].shift;
-  }
-  for (uint64_t cycle = 0; cycle < last; ++cycle) {
-    std::vector<uint32_t> next_states = states;
-
-    // The interconnect as every core shows it before the edge
-    std::vector<uint32_t> func_in;
-    if (wrapped_) {
-      std::vector<uint32_t> out(num_nodes_, 0), in(num_nodes_, 0);
-      for (int pass = 0; pass < 2 * num_nodes_ + 2; ++pass) {
-        std::vector<uint32_t> next(num_nodes_, 0);
-        for (int k = 0; k < num_nodes_; ++k) {
-          if (!is_wrapped(k)) continue;
-          const uint32_t core_in = wrappers[k].core_in(in[k]);
-          next[k] = wrappers[k].func_out(wrap_core_out(core_in, states[k]));
-        }
-        in = interconnect_inputs(wrapped_, next, driver_, faults_);
-        if (pass > 0 && next == out) break;
-        out = next;
-      }
-      func_in = in;
-    }
-    for (size_t r = 0; r < records.size(); ++r) {
-      const int k = records[r].host;
-      if (cycle < static_cast<uint64_t>(k)) continue;
-      if (!wraps[r].wrapped) {
-        lbist_core_step(sequences[r], cores[k], channels_);
-        continue;
-      }
-      wraps[r].core_in = wrappers[k].core_in(func_in[k]);
-      const bool capture = sequences[r].kind() == LbistSequence::CAPTURE;
-      lbist_core_step(sequences[r], cores[k], channels_, &wraps[r]);
-      if (capture) next_states[k] = cores[k].core_state(internal);
-    }
-    states = next_states;
-  }
   std::vector<uint32_t> signatures;
-  for (const LbistSequence& sequence : sequences) signatures.push_back(sequence.misr());
+  for (const LbistRecord& record : records)
+    signatures.push_back(
+        lbist_signature(record.host, config.node.at(record.host), patterns, record.seed, record.misr_mask));
   return signatures;
 }
 
-// Inputs of a wrapped core in a run cycle, from the interconnect as it stood before the
-// edge: taken once per cycle, before any host of the run has stepped
+// Inputs a wrapped core takes into a capture of a run: those its wrapper holds, none on
+// its functional connections
 uint32_t ScanBench::run_core_in(int node, int opcode) const {
   WrapperState wrapper = model_wrappers_[node];
   wrapper.wir = opcode;
-  return wrapper.core_in(run_func_in_[node]);
+  return wrapper_holds_inputs(wrapper.decoded()) ? wrapper.core_in(0) : 0;
 }
 
-// The wrapper of a run: inputs held from the model's wrapper, or under WS_BYPASS taken from
-// the interconnect as the model's wrappers and cores drive it now
+// The wrapper of a run, with the inputs it holds
 LbistWrap ScanBench::lbist_wrap(int node, int opcode) const {
   LbistWrap wrap;
   wrap.wrapped = true;
@@ -1737,8 +1714,7 @@ LbistWrap ScanBench::lbist_wrap(int node, int opcode) const {
   wrap.internal_chains = channels_ - WRAP_WBR_CHAINS;
   WrapperState wrapper = model_wrappers_[node];
   wrapper.wir = wrap.instruction;
-  const std::vector<uint32_t> in = interconnect_inputs(wrapped_, model_func_out(), driver_, faults_);
-  wrap.core_in = wrapper.core_in(in[node]);
+  wrap.core_in = wrapper_holds_inputs(wrapper.decoded()) ? wrapper.core_in(0) : 0;
   wrap.wbr = wrapper.shift;
   return wrap;
 }
@@ -1757,10 +1733,6 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
   const int internal = wrapped ? channels_ - WRAP_WBR_CHAINS : channels_;
   const uint32_t internal_mask = width_mask(internal);
   const uint32_t pin_before = wrapped && host.core_cycle == cycle ? host.core_scan_before : pin.scan_out();
-  if (wrapped_ && run_func_cycle_ != cycle) {
-    run_func_in_ = interconnect_inputs(wrapped_, model_func_out(), driver_, faults_);
-    run_func_cycle_ = cycle;
-  }
 
   // The first shift fixes the start of every armed host, one cycle per node
   if (sequence.cycle() == 0) {
@@ -1876,7 +1848,6 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
         model.shift(want_in & internal_mask, want_ce & internal_mask);
       else if (want == LbistSequence::CAPTURE) {
         model.capture(want_ce & internal_mask, run_core_in(node, opcode), internal);
-        latch_model_state(node);
       }
     }
   }

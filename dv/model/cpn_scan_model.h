@@ -47,6 +47,10 @@ inline bool wir_extest(int opcode) {
   return opcode == WS_PRELOAD || opcode == WS_EXTEST || opcode == WP_EXTEST;
 }
 inline bool wir_intest(int opcode) { return opcode == WS_INTEST || opcode == WP_INTEST; }
+// The wrapper drives the core's inputs itself: all but WS_BYPASS and WS_PRELOAD. Only then
+// does a wrapped core's capture take its inputs, so a core on its functional connections
+// captures nothing that depends on its neighbours' timing.
+inline bool wrapper_holds_inputs(int opcode) { return opcode != WS_BYPASS && opcode != WS_PRELOAD; }
 const char* wir_name(int opcode);
 
 // Wrapper of the testbench's wrapped cores: I = 8, O = 5, M = 2, internal chains on
@@ -105,8 +109,8 @@ class CoreModel {
   uint32_t scan_out() const;  // every channel as shown now
   void shift(uint32_t scan_in, uint32_t ce);
   void capture(uint32_t ce);
-  // Capture of a wrapped core: the capture above, then cell 0 of every chain c with its
-  // enable high XORed with core_in bit (c mod 8), the inputs sampled before the edge
+  // Capture of a wrapped core with inputs: the capture above, then cell 0 of every chain c
+  // with its enable high XORed with core_in bit (c mod 8), the inputs sampled before the edge
   void capture(uint32_t ce, uint32_t core_in, int internal_chains);
   void xor_inputs(uint32_t ce, uint32_t core_in, int internal_chains);  // the second step alone
   // Cell 0 of internal chain (o mod internal_chains) for o = 0 to 4
@@ -176,6 +180,25 @@ struct InterconnectFault {
 std::vector<uint32_t> interconnect_inputs(uint64_t wrapped, const std::vector<uint32_t>& func_out,
                                           uint32_t driver, const std::vector<InterconnectFault>& faults);
 
+struct NetConfig;
+
+// The state of a network's cores and wrappers that shifts and capture windows act on
+struct NetworkView {
+  int num_nodes = 0;
+  int channels = 0;
+  uint64_t wrapped = 0;
+  uint32_t driver = 0;
+  const std::vector<InterconnectFault>* faults = nullptr;
+  std::vector<CoreModel>* cores = nullptr;
+  std::vector<WrapperState>* wrappers = nullptr;
+};
+std::vector<uint32_t> network_func_out(const NetworkView& net);
+// One shift of a host under its instruction; returns the scan-out it takes
+uint32_t network_shift(const NetworkView& net, const NetConfig& config, int node, uint32_t scan_in,
+                       uint32_t ce);
+// Every capture window of a pattern, with updates, boundary captures and the interconnect
+void network_windows(const NetworkView& net, const NetConfig& config);
+
 // One shift or capture window the model expects from a host, in order
 struct ExpectedScan {
   bool capture = false;
@@ -214,13 +237,25 @@ struct HostLog {
   uint32_t not_logged = 0;
 };
 
+class ScanBench;
+
 // Stimulus generator: builds pattern bits with expect values from its own fault-free cores
 class PatternGen {
  public:
   PatternGen(int num_nodes, int channels, uint64_t seed);
-  void set_config(const NetConfig& config) { config_ = config; }
+  // A node whose instruction changes has its wrapper's WIR loaded, as the network does
+  void set_config(const NetConfig& config);
   const NetConfig& config() const { return config_; }
   CoreModel& core(int node) { return cores_[node]; }
+
+  // Wrapped nodes: the expect bits follow each host's instruction, through the wrappers
+  // and the fault-free interconnect with the driver given (kept constant)
+  void set_wrapped(uint64_t mask) { wrapped_ = mask; }
+  void set_driver(uint32_t value) { driver_ = value & 0x1F; }
+  WrapperState& wrapper(int node) { return wrappers_[node]; }
+  // Takes cores, wrappers and latched core states from the checker's model, after a logic
+  // BIST run or rst_n
+  void sync(const ScanBench& bench);
   // Payload words of one pattern; expect bits flip with mismatch_rate, mask bits are
   // zero with unmask_rate
   std::vector<uint32_t> pattern(double mismatch_rate = 0.0, double unmask_rate = 0.0);
@@ -245,6 +280,11 @@ class PatternGen {
   int channels_;
   NetConfig config_;
   std::vector<CoreModel> cores_;
+  uint64_t wrapped_ = 0;
+  uint32_t driver_ = 0;
+  std::vector<WrapperState> wrappers_;
+  std::vector<InterconnectFault> no_faults_;
+  NetworkView view();
   std::vector<double> node_mismatch_;
   std::mt19937_64 rng_;
   void compressed_slots(int node, double mismatch_rate, double unmask_rate, std::vector<uint32_t>& words);
@@ -308,9 +348,8 @@ class ScanBench {
   uint32_t core_pins(int node, uint32_t core_si, bool core_shift, bool core_capture, uint32_t core_ce,
                      uint64_t cycle);
   // core_in as sampled before the edge: completes the capture of core_pins in this cycle
-  // with the inputs, and returns s[0..4] for after the edge. s is latched at the core's
-  // captures and held through its shifts, so the functional outputs of a core under
-  // WS_BYPASS move only at its own capture edges, whose cycles the model knows.
+  // with the inputs where the wrapper holds them (wrapper_holds_inputs of the instruction
+  // in force), and returns s[0..4] for after the edge
   uint32_t core_io(int node, uint32_t core_in, uint64_t cycle);
   // Scan-out and s[0..4] of the pin-side core now (after core_pins and core_io)
   uint32_t core_scan_out(int node) const { return pin_cores_[node].scan_out(); }
@@ -411,10 +450,7 @@ class ScanBench {
   uint32_t lbist_signature(int node, int patterns, uint32_t seed, uint32_t misr_mask) const;
   uint32_t lbist_signature(int node, const NodeConfig& node_config, int patterns, uint32_t seed,
                            uint32_t misr_mask) const;
-  // Signatures of a whole run (records of every armed host, any order), in host order. The
-  // hosts run together, one cycle apart, so a wrapped core under WS_BYPASS captures what
-  // its neighbours drive at each edge. With a wrapped host this is the exact prediction;
-  // lbist_signature takes its neighbours as still. The driver is taken as constant.
+  // Signatures of a whole run (records of every armed host, any order), in host order
   std::vector<uint32_t> lbist_signatures(std::vector<LbistRecord> records, int patterns,
                                          const NetConfig* config = nullptr) const;
   std::optional<LbistEntry> lbist_kept(int node) const { return kept_[node]; }
@@ -506,7 +542,6 @@ class ScanBench {
     uint32_t core_scan_before = 0;   // scan-out before the edge of core_cycle
     int pin_opcode = WS_BYPASS;     // opcode in force at the pins (after the last load's update)
     int pin_opcode_before = WS_BYPASS;
-    uint32_t latched_state = 0;     // s of the pin-side core as its last capture left it
     bool reported_func = false;
   };
   struct PendingResult {
@@ -534,7 +569,7 @@ class ScanBench {
   // Model-side capture window of a pattern at every active host, in absolute order
   void model_windows();
   std::vector<uint32_t> model_func_out() const;
-  void latch_model_state(int node);
+  NetworkView model_view() const;
   LbistWrap lbist_wrap(int node, int opcode) const;
   void note_activity(int node, uint64_t cycle, const char* what);
   void check_gaps();
@@ -599,7 +634,6 @@ class ScanBench {
   // Core wrappers
   uint64_t wrapped_ = 0;
   std::vector<WrapperState> model_wrappers_;
-  std::vector<uint32_t> model_states_;  // s of the model's cores as their last capture left it
   uint64_t wrapper_error_ = 0;
   uint32_t driver_ = 0;
   std::vector<InterconnectFault> faults_;
@@ -610,7 +644,8 @@ class ScanBench {
   uint64_t wir_loads_seen_ = 0;
   uint64_t serial_shifts_seen_ = 0;
   uint64_t updates_seen_ = 0;
-  std::map<uint32_t, int64_t> wir_base_;
+  std::map<uint32_t, int64_t> wir_base_;  // per CONFIG: first WIR load cycle minus node index
+  // Hosts' first actions after an instruction change, waiting for the CONFIG's base cycle
   struct PendingGap {
     int64_t config;
     int node;
@@ -618,8 +653,6 @@ class ScanBench {
     const char* what;
   };
   std::vector<PendingGap> pending_gaps_;
-  std::vector<uint32_t> run_func_in_;  // interconnect before the edge of run_func_cycle_
-  uint64_t run_func_cycle_ = UINT64_MAX;  // per CONFIG: first WIR load cycle minus node index
 };
 
 }  // namespace cpn

@@ -639,11 +639,18 @@ def held_core_inputs(instruction, update_inputs, func_in):
     return func_in & 0xFF
 
 
+def wrapper_holds_inputs(instruction):
+    """The wrapper drives the core's inputs under every instruction but WS_BYPASS and
+    WS_PRELOAD, and only then does the core's capture take them"""
+    return instruction not in (WS_BYPASS, WS_PRELOAD)
+
+
 def run_wrapped(seed, width, misr_mask, patterns, length, capture, ce_mask, core, internal,
                 instruction, core_inputs, wbr):
     """One host's run on a wrapped core, cycle by cycle. core holds the internal
     chains on channels 0 to internal - 1, and wbr the WBR shift stage, cell i.
-    Every capture XORs core input (c mod 8) into cell 0 of each clocked chain c.
+    Where the wrapper holds the inputs, every capture XORs core input (c mod 8)
+    into cell 0 of each clocked chain c.
     Under WP_INTEST and WP_EXTEST the WBR chains shift on channels internal and
     internal + 1 with no update or capture, and under WP_EXTEST the core is not
     clocked. Returns the signature and the WBR after the run."""
@@ -672,7 +679,7 @@ def run_wrapped(seed, width, misr_mask, patterns, length, capture, ce_mask, core
         elif kind[0] == "capture" and clocked:
             mask = ce_mask & internal_mask
             core.capture(mask)
-            for channel in range(internal):
+            for channel in range(internal if wrapper_holds_inputs(instruction) else 0):
                 if mask >> channel & 1 and core.chains[channel]:
                     core.chains[channel][0] ^= core_inputs >> (channel % WRAP_INPUTS) & 1
     return {"signature": misr, "wbr": [bit for cells in chains for bit in cells]}

@@ -1096,12 +1096,14 @@ def check_instructions(binary, rng, count):
 
 
 def check_wrapped_flow(binary):
-    """CONFIGs and patterns under every class of instruction through hosts that keep the
-    specification's timing, around wrappers at the pins, at 4 and 64 nodes. Clean runs
-    and interconnect faults set on both sides pass; a fault the pins lack, a late
-    update_wr, a late WIR load and a root that breaks its gap are each reported."""
+    """CONFIGs, patterns with expect bits from the generator and a logic BIST run right
+    behind an instruction change, under every class of instruction, through hosts that
+    keep the specification's timing, around wrappers at the pins, at 4 and 64 nodes.
+    A clean run has no failing shift; with interconnect faults on both sides the model
+    predicts the failing shifts the pins give; a fault the pins lack, a late update_wr,
+    a late WIR load and a root that breaks its gap are each reported."""
     check = Check("wrapped_flow")
-    sizes = ((4, 0xB, 14), (64, 0xC000000180000007, 16))
+    sizes = ((4, 0xB, 17), (64, 0xC000000180000007, 23))
     modes = {0: "clean", 1: "fault in the model only", 2: "fault on both sides",
              3: "update_wr one cycle late", 4: "WIR load one cycle late",
              5: "root resumed four cycles early after an instruction change"}
@@ -1121,6 +1123,9 @@ def check_wrapped_flow(binary):
         check.expect(values["serial"] > 0 and values["updates"] > 0, f"{what}: no serial shift or update seen")
         if mode in (0, 2):
             check.expect(values["reports"] == 0 and values["differ"] == 0, f"{what}: {reply}")
+            check.expect(values["lbist_bad"] == 0, f"{what}: logic BIST run off the prediction: {reply}")
+            check.expect((values["failing"] > 0) == (mode == 2),
+                         f"{what}: {values['failing']} failing shifts predicted")
         else:
             check.expect(values["reports"] > 0, f"{what}: the model reported nothing")
     print(f"  wrapped_flow: {len(cases)} runs", flush=True)
@@ -1130,9 +1135,9 @@ def check_wrapped_flow(binary):
 def check_wrapped_lbist(binary, rng, count):
     """Logic BIST of every host of a 4-node network (nodes 0, 1 and 3 wrapped) through
     hosts and wrappers at the pins, under random instructions, with the driver toggling
-    where node 0 holds. Each kept signature must be the joint prediction and pass, the
-    single-host prediction must agree wherever no wrapped host is transparent, and a
-    run naming a host under a serial instruction must be refused."""
+    where node 0 holds. Each kept signature must be the prediction of the whole run and
+    of its host alone, and pass, and a run naming a host under a serial instruction must
+    be refused."""
     check = Check("wrapped_lbist")
     choices = (ref.WS_BYPASS, ref.WS_CLAMP, ref.WS_SAFE, ref.WP_EXTEST, ref.WP_INTEST)
     cases = []
@@ -1156,14 +1161,11 @@ def check_wrapped_lbist(binary, rng, count):
             refused += 1
             continue
         hosts = [field for field in fields[2:] if ":" in field]
-        transparent = any(instructions[k] == ref.WS_BYPASS for k in (0, 1, 3))
         check.expect(len(hosts) == 4, f"{what}: {reply}")
         for host in hosts:
             node, flags = host.split(":")
-            check.expect(flags[0] == "1" and flags[2] == "1",
-                         f"{what}: host {node} kept signature off the joint prediction or failing ({reply})")
-            check.expect(transparent or flags[1] == "1",
-                         f"{what}: host {node} single-host prediction differs with every wrapper holding")
+            check.expect(flags == "111", f"{what}: host {node} kept signature off the prediction, the "
+                                         f"predictions differ or the host failed ({reply})")
         reports = int(fields[fields.index("reports") + 1])
         check.expect(reports == 0, f"{what}: {reply}")
     print(f"  wrapped_lbist: {len(cases)} runs, {refused} refused for a serial instruction", flush=True)
