@@ -257,6 +257,7 @@ struct HostDrive {
   bool wsi = false, select_wir = false, shift_wr = false, capture_wr = false, update_wr = false;
   uint32_t scan_in = 0;
   bool shift = false, capture = false;
+  bool scan_in_low = false;  // a serial shift: scan_in goes low
   uint32_t ce = 0;
 };
 
@@ -279,6 +280,9 @@ struct Flow {
   std::vector<int> order;
   uint64_t root = 10;
   uint64_t last_config_end = 0;
+  uint64_t now = 0;  // next cycle to run
+  std::vector<HostDrive> held;
+  uint32_t driver = 0;
   bool toggle = false;  // the driver inverts every cycle
 
   Flow(int nodes_, uint64_t mask_, int seed, int mode_)
@@ -394,6 +398,7 @@ struct Flow {
         if (serial) {
           d.shift_wr = true;
           d.wsi = bits & 1;
+          d.scan_in_low = true;
         } else {
           d.shift = true;
           d.scan_in = bits;
@@ -457,11 +462,11 @@ struct Flow {
   }
 
   // Every cycle up to the end of what was sent: hosts hold wsi and scan_in between shifts
-  void run(std::vector<PinWrapper>& wrappers) {
-    const uint64_t end = root + nodes + 40;
-    std::vector<HostDrive> held(nodes);
-    uint32_t driver = 0;
-    for (uint64_t cycle = 0; cycle < end; ++cycle) {
+  void run(std::vector<PinWrapper>& wrappers) { run_until(wrappers, root + nodes + 40); }
+
+  void run_until(std::vector<PinWrapper>& wrappers, uint64_t end) {
+    held.resize(nodes);
+    for (uint64_t cycle = now; cycle < end; ++cycle) {
       if (toggle) driver ^= 0x1F;
       bench.set_driver(driver);
       std::vector<HostDrive> now(nodes);
@@ -469,7 +474,7 @@ struct Flow {
         auto it = drive[k].find(cycle);
         HostDrive d = it == drive[k].end() ? HostDrive() : it->second;
         if (!d.shift_wr) d.wsi = held[k].wsi;
-        if (!d.shift) d.scan_in = held[k].scan_in;
+        if (!d.shift && !d.scan_in_low) d.scan_in = held[k].scan_in;
         held[k].wsi = d.wsi;
         held[k].scan_in = d.scan_in;
         now[k] = d;
@@ -509,15 +514,35 @@ struct Flow {
                core_out);
       }
     }
+    now = end;
+    root = std::max(root, end);
   }
 
-  // Pin wrappers and cores that differ from the model's at the end
+  // rst_n in the cycle reached: the network and every wrapper reset, what was sent is lost,
+  // and the root is free in the next cycle
+  void reset(std::vector<PinWrapper>& wrappers) {
+    for (auto& schedule : drive) schedule.erase(schedule.lower_bound(now), schedule.end());
+    for (PinWrapper& w : wrappers) w.reset();
+    held.assign(nodes, HostDrive());
+    bench.reset();
+    cpn::NetConfig reset_config;
+    reset_config.frame_bits = 32;
+    reset_config.node.assign(nodes, NodeConfig());
+    gen.set_config(reset_config);
+    gen.sync(bench);
+    root = now;
+  }
+
+  // Pin wrappers and cores that differ from the model's, or from its mirror of the pins, at
+  // the end
   int differ(const std::vector<PinWrapper>& wrappers) const {
     int count = 0;
     for (int k : order) {
       const cpn::WrapperState& model = bench.wrapper(k);
+      const cpn::WrapperState& mirror = bench.pin_wrapper(k);
       for (int i = 0; i < cpn::WRAP_CELLS; ++i)
-        count += (model.shift[i] != wrappers[k].s[i]) + (model.update[i] != wrappers[k].u[i]);
+        count += (model.shift[i] != wrappers[k].s[i]) + (model.update[i] != wrappers[k].u[i]) +
+                 (mirror.shift[i] != wrappers[k].s[i]) + (mirror.update[i] != wrappers[k].u[i]);
       count += model.wir != wrappers[k].wir;
       for (int c = 0; c < internal; ++c) count += bench.model_core(k).chain(c) != bench.pin_core(k).chain(c);
     }
@@ -568,6 +593,14 @@ void command_wflow(std::istream& in) {
     flow.send_config({{0, cpn::WP_INTEST}, {1, cpn::WS_EXTEST}, {2, cpn::WS_BYPASS}, {3, cpn::WS_INTEST}}, 3);
     flow.send_pattern();
     flow.send_pattern();
+
+    // rst_n in the middle of a pattern under test instructions, then the same again at once
+    const uint64_t start = flow.root;
+    flow.send_pattern();
+    flow.run_until(wrappers, start + (flow.root - start) / 2);
+    flow.reset(wrappers);
+    flow.send_config({{0, cpn::WP_INTEST}, {1, cpn::WS_EXTEST}, {2, cpn::WS_BYPASS}, {3, cpn::WS_INTEST}}, 3);
+    flow.send_pattern();
     flow.send_config({{0, cpn::WP_EXTEST}, {1, cpn::WS_CLAMP}, {2, cpn::WS_BYPASS}, {3, cpn::WP_INTEST}}, 2);
     flow.send_pattern();
     flow.send_pattern();
@@ -593,6 +626,13 @@ void command_wflow(std::istream& in) {
     flow.send_pattern();
   }
 
+  // A wrapper left in another instruction while the network is idle, which the next load
+  // reads back
+  flow.run(wrappers);
+  const int forced = flow.order[1];
+  wrappers[forced].wir = cpn::WP_INTEST;
+  flow.bench.set_wrapper_wir(forced, cpn::WP_INTEST);
+
   // A logic BIST run right behind an instruction change
   flow.send_config(pick(cpn::WS_SAFE, cpn::WS_BYPASS), 2);
   std::vector<cpn::LbistRecord> records;
@@ -611,7 +651,8 @@ void command_wflow(std::istream& in) {
     const std::optional<cpn::LbistEntry> kept = flow.bench.lbist_kept(records[r].host);
     lbist_bad += !(kept && kept->pass && kept->signature == joint[r]);
   }
-  std::printf("wflow lbist_bad %d%s\n", lbist_bad, flow.summary(wrappers).c_str());
+  std::printf("wflow lbist_bad %d wrapper_error %" PRIu64 "%s\n", lbist_bad, flow.bench.wrapper_error(),
+              flow.summary(wrappers).c_str());
 }
 
 // wlbist: a logic BIST run of every host of a 4-node network with nodes 0, 1 and 3

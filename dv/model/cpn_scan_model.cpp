@@ -558,6 +558,7 @@ ScanBench::ScanBench(int num_nodes, int bus_width, int channels, int log_depth, 
   }
   hosts_.resize(num_nodes);
   model_wrappers_.resize(num_nodes);
+  pin_wrappers_.resize(num_nodes);
   reset();
 }
 
@@ -587,8 +588,12 @@ void ScanBench::reset() {
     hosts_[k].next_frame = -1;
     model_cores_[k] = pin_cores_[k];
   }
-  // wrstn takes every wrapper back to WS_BYPASS with U at the safe values
-  for (WrapperState& wrapper : model_wrappers_) wrapper.reset();
+  // wrstn takes every wrapper back to WS_BYPASS with U at the safe values; S keeps what
+  // the pins left in it
+  for (int k = 0; k < num_nodes_; ++k) {
+    pin_wrappers_[k].reset();
+    model_wrappers_[k] = pin_wrappers_[k];
+  }
   wrapper_error_ = 0;
   wir_base_.clear();
   pending_gaps_.clear();
@@ -977,6 +982,20 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
     host.queue.pop_front();
   }
 
+  // Nothing on the WPP while the WSP loads the WIR or shifts serially
+  if ((shift || capture) && host.wir_step >= 0) {
+    snprintf(text, sizeof text, "scan: host %d shifts or captures during its WIR load (cycle %lu)", node,
+             static_cast<unsigned long>(cycle));
+    report(text);
+  }
+  if (host.serial_cycle == cycle && (shift || capture || scan_in != 0 || ce != 0)) {
+    snprintf(text, sizeof text,
+             "scan: host %d drives scan_shift %d scan_capture %d scan_in %08x scan_ce %08x in a serial "
+             "shift cycle, expected all low (cycle %lu)",
+             node, shift, capture, scan_in, ce, static_cast<unsigned long>(cycle));
+    report(text);
+  }
+
   // Close a capture window that has ended
   if (host.window_open && !capture) {
     if (host.window_cycles != host.window_expected) {
@@ -1056,6 +1075,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       host.window_gap = -1;
     }
     if (!wrapped) core.shift(scan_in, ce);
+    if (wrapped) mirror_shift(node, scan_in, ce);
     if (loaded) {
       host.loaded.resize(core.channels());
       for (int c = 0; c < core.channels(); ++c) host.loaded[c] = core.chain(c);
@@ -1130,8 +1150,9 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       report(text);
       host.reported_ce = true;
     }
-    const bool serial_low = wir_serial(host.pin_opcode) && scan_in == 0;
-    if (scan_in != host.last_scan_in && !serial_low) {
+    // A serial shift takes scan_in low, checked above
+    if (host.serial_cycle == cycle) host.last_scan_in = scan_in;
+    if (scan_in != host.last_scan_in) {
       snprintf(text, sizeof text, "scan: host %d scan_in changed to %08x without a shift (cycle %lu)",
                node, scan_in, static_cast<unsigned long>(cycle));
       report(text);
@@ -1310,7 +1331,17 @@ void ScanBench::set_wrapped(uint64_t mask) {
   wrapped_ = num_nodes_ >= 64 ? mask : mask & ((1ull << num_nodes_) - 1);
 }
 
-void ScanBench::set_wrapper_wir(int node, int opcode) { model_wrappers_[node].wir = opcode & 0xF; }
+void ScanBench::set_wrapper_wir(int node, int opcode) {
+  model_wrappers_[node].wir = opcode & 0xF;
+  pin_wrappers_[node].wir = opcode & 0xF;
+  hosts_[node].pin_opcode = opcode & 0xF;
+}
+
+void ScanBench::reset_wrapper(int node) {
+  model_wrappers_[node].reset();
+  pin_wrappers_[node].reset();
+  hosts_[node].pin_opcode = WS_BYPASS;
+}
 
 uint32_t ScanBench::core_state(int node) const {
   return pin_cores_[node].core_state(channels_ - WRAP_WBR_CHAINS);
@@ -1440,6 +1471,7 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
       note_activity(node, cycle, "shifts on the WSP");
       host.queue.pop_front();
       ++serial_shifts_seen_;
+      host.serial_cycle = cycle;
       ++shifts_seen_;
       ++scan_bits_seen_;
       if (shifts_seen_ == 1) first_shift_cycle_ = cycle;
@@ -1450,6 +1482,20 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
     report(text);
   }
   host.last_wsi = wsi;
+
+  // The pin-side WBR follows the WSP: serial shifts, the update and the capture (which
+  // func_pins completes with this edge's functional values)
+  if (is_wrapped(node)) {
+    WrapperState& mirror = pin_wrappers_[node];
+    mirror.wir = host.pin_opcode;
+    const int opcode = mirror.decoded();
+    if (shift_wr && wir_serial(opcode)) {
+      for (int i = 0; i + 1 < WRAP_CELLS; ++i) mirror.shift[i] = mirror.shift[i + 1];
+      mirror.shift[WRAP_CELLS - 1] = wsi;
+    }
+    if (update_wr && wir_test(opcode)) mirror.update = mirror.shift;
+    if (capture_wr && wir_test(opcode)) host.boundary_capture = cycle;
+  }
 
   // Update alone in the cycle before the window's first capture
   if (update_wr) {
@@ -1471,6 +1517,25 @@ void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, boo
     }
     host.update_seen = false;
   }
+}
+
+// A WPP shift at the pins moves the pin-side WBR chains under a parallel instruction;
+// returns their part of scan_out before the edge
+uint32_t ScanBench::mirror_shift(int node, uint32_t scan_in, uint32_t ce) {
+  WrapperState& mirror = pin_wrappers_[node];
+  mirror.wir = hosts_[node].pin_opcode;
+  if (!wir_parallel(mirror.decoded())) return 0;
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  uint32_t out = 0;
+  for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+    const auto [first, count] = wbr_chain_cells(c);
+    const int channel = internal + c;
+    out |= static_cast<uint32_t>(mirror.shift[first]) << channel;
+    if (!((ce >> channel) & 1)) continue;
+    for (int i = first; i + 1 < first + count; ++i) mirror.shift[i] = mirror.shift[i + 1];
+    mirror.shift[first + count - 1] = (scan_in >> channel) & 1;
+  }
+  return out;
 }
 
 uint32_t ScanBench::core_pins(int node, uint32_t core_si, bool core_shift, bool core_capture,
@@ -1511,7 +1576,15 @@ uint32_t ScanBench::core_io(int node, uint32_t core_in, uint64_t cycle) {
 void ScanBench::func_pins(int node, uint32_t func_in, uint32_t func_out, uint64_t cycle) {
   HostState& host = hosts_[node];
   char text[256];
-  if (host.reported_func || !is_wrapped(node)) return;
+  if (!is_wrapped(node)) return;
+  if (host.boundary_capture == cycle && host.core_cycle == cycle) {
+    WrapperState& mirror = pin_wrappers_[node];
+    const uint32_t core_out = wrap_core_out(host.core_in_seen, host.core_state_before);
+    for (int i = 0; i < WRAP_INPUTS; ++i)
+      mirror.shift[i] = wir_extest(mirror.decoded()) ? (func_in >> i) & 1 : mirror.update[i];
+    for (int o = 0; o < WRAP_OUTPUTS; ++o) mirror.shift[WRAP_INPUTS + o] = (core_out >> o) & 1;
+  }
+  if (host.reported_func) return;
   // A load's update acts at the edge that ends its last cycle
   const int in_force = host.wir_end == cycle && wir_loads_seen_ > 0 ? host.pin_opcode_before : host.pin_opcode;
   const int opcode = wir_listed(in_force) ? in_force : WS_BYPASS;
@@ -1829,15 +1902,16 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
     else if (want == LbistSequence::CAPTURE)
       model.capture(want_ce);
   } else {
-    // The WBR chains' part of the scan-out comes from the model's wrapper
+    // The WBR chains' part of the scan-out comes from the pin-side WBR, and the model's
+    // WBR follows the run
     const int opcode = config_.node[node].instruction;
     WrapperState& wrapper = model_wrappers_[node];
     sample &= internal_mask;
+    if (shift) sample |= mirror_shift(node, scan_in, ce);
     if (wir_parallel(opcode) && want == LbistSequence::SHIFT) {
       for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
         const auto [first, count] = wbr_chain_cells(c);
         const int channel = internal + c;
-        sample |= static_cast<uint32_t>(wrapper.shift[first]) << channel;
         if (!((want_ce >> channel) & 1)) continue;
         for (int i = first; i + 1 < first + count; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
         wrapper.shift[first + count - 1] = (want_in >> channel) & 1;
@@ -1846,9 +1920,8 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
     if (opcode != WP_EXTEST) {
       if (want == LbistSequence::SHIFT)
         model.shift(want_in & internal_mask, want_ce & internal_mask);
-      else if (want == LbistSequence::CAPTURE) {
+      else if (want == LbistSequence::CAPTURE)
         model.capture(want_ce & internal_mask, run_core_in(node, opcode), internal);
-      }
     }
   }
   if (shift) {

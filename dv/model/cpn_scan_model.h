@@ -368,10 +368,13 @@ class ScanBench {
   // Core wrappers, model side
   int instruction(int node) const { return config_.node[node].instruction; }  // in force
   int loaded_instruction(int node) const { return hosts_[node].loaded_opcode; }
-  // The model's wrapper of a node; set_wrapper_wir mirrors a test that leaves the
-  // testbench's wrapper in another instruction (force on its WIR)
+  // The model's wrapper of a node. set_wrapper_wir mirrors a test that leaves the
+  // testbench's wrapper in another instruction (a force on its WIR), reset_wrapper one that
+  // resets it alone (its wrstn); call them while the network is idle.
   const WrapperState& wrapper(int node) const { return model_wrappers_[node]; }
+  const WrapperState& pin_wrapper(int node) const { return pin_wrappers_[node]; }
   void set_wrapper_wir(int node, int opcode);
+  void reset_wrapper(int node);
   // Sticky wrapper-error flags predicted by the readback, one bit per host
   uint64_t wrapper_error() const { return wrapper_error_; }
   // Functional outputs and core inputs the model's wrappers drive now
@@ -542,6 +545,8 @@ class ScanBench {
     uint32_t core_scan_before = 0;   // scan-out before the edge of core_cycle
     int pin_opcode = WS_BYPASS;     // opcode in force at the pins (after the last load's update)
     int pin_opcode_before = WS_BYPASS;
+    uint64_t serial_cycle = UINT64_MAX;  // latest serial shift at the WSP
+    uint64_t boundary_capture = UINT64_MAX;  // capture_wr of a test window, completed by func_pins
     bool reported_func = false;
   };
   struct PendingResult {
@@ -571,6 +576,7 @@ class ScanBench {
   std::vector<uint32_t> model_func_out() const;
   NetworkView model_view() const;
   LbistWrap lbist_wrap(int node, int opcode) const;
+  uint32_t mirror_shift(int node, uint32_t scan_in, uint32_t ce);
   void note_activity(int node, uint64_t cycle, const char* what);
   void check_gaps();
   uint32_t run_core_in(int node, int opcode) const;
@@ -634,6 +640,7 @@ class ScanBench {
   // Core wrappers
   uint64_t wrapped_ = 0;
   std::vector<WrapperState> model_wrappers_;
+  std::vector<WrapperState> pin_wrappers_;  // the WBR as the pins drive it, for S across rst_n
   uint64_t wrapper_error_ = 0;
   uint32_t driver_ = 0;
   std::vector<InterconnectFault> faults_;

@@ -1099,11 +1099,12 @@ def check_wrapped_flow(binary):
     """CONFIGs, patterns with expect bits from the generator and a logic BIST run right
     behind an instruction change, under every class of instruction, through hosts that
     keep the specification's timing, around wrappers at the pins, at 4 and 64 nodes.
-    A clean run has no failing shift; with interconnect faults on both sides the model
+    A wrapper forced into another instruction sets its host's wrapper-error flag at the
+    next load. A clean run has no failing shift; with interconnect faults on both sides the model
     predicts the failing shifts the pins give; a fault the pins lack, a late update_wr,
     a late WIR load and a root that breaks its gap are each reported."""
     check = Check("wrapped_flow")
-    sizes = ((4, 0xB, 17), (64, 0xC000000180000007, 23))
+    sizes = ((4, 0xB, 20), (64, 0xC000000180000007, 23))
     modes = {0: "clean", 1: "fault in the model only", 2: "fault on both sides",
              3: "update_wr one cycle late", 4: "WIR load one cycle late",
              5: "root resumed four cycles early after an instruction change"}
@@ -1124,6 +1125,9 @@ def check_wrapped_flow(binary):
         if mode in (0, 2):
             check.expect(values["reports"] == 0 and values["differ"] == 0, f"{what}: {reply}")
             check.expect(values["lbist_bad"] == 0, f"{what}: logic BIST run off the prediction: {reply}")
+            check.expect(values["wrapper_error"] == 1 << 1,
+                         f"{what}: wrapper-error flags {values['wrapper_error']:x}, expected those of node 1 "
+                         f"left in WP_INTEST")
             check.expect((values["failing"] > 0) == (mode == 2),
                          f"{what}: {values['failing']} failing shifts predicted")
         else:
@@ -1167,7 +1171,8 @@ def check_wrapped_lbist(binary, rng, count):
             check.expect(flags == "111", f"{what}: host {node} kept signature off the prediction, the "
                                          f"predictions differ or the host failed ({reply})")
         reports = int(fields[fields.index("reports") + 1])
-        check.expect(reports == 0, f"{what}: {reply}")
+        differ = int(fields[fields.index("differ") + 1])
+        check.expect(reports == 0 and differ == 0, f"{what}: {reply}")
     print(f"  wrapped_lbist: {len(cases)} runs, {refused} refused for a serial instruction", flush=True)
     return check
 
