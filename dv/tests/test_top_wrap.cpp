@@ -697,45 +697,42 @@ CPN_TEST(wrap_refusals) {
   wrap.check_registers("end");
 }
 
-// A wrapper left in another instruction than its host loaded: the next load's readback
-// sets the host's flag, WRAP_ERR_LO and STATUS.WRAPPER_ERROR, the new instruction still
-// takes effect, and a sticky-fail clear clears the flags
+// A readback that differs from the instruction last loaded: the bare node, whose wso is
+// tied low, always reads back WS_BYPASS, so its second instruction change sets its host's
+// flag, WRAP_ERR_LO and STATUS.WRAPPER_ERROR. The new instruction of every other host
+// still takes effect, and a sticky-fail clear clears the flags.
 CPN_TEST(wrap_readback_error) {
   WrapSession wrap(h);
+  if (!h.check(wrap.bare >= 0, "no bare node in this configuration")) return;
   const int internal = 6;
-  const int target = wrap.nodes[1];
-  std::vector<HostPlan> plans;
-  for (int k : wrap.nodes) plans.push_back(host(k, k == target ? WS_EXTEST : WS_BYPASS, internal, 2, k == target));
-  wrap.configure(plans, true);
-  wrap.run(1);
-  wrap.check_registers("before the fault");
+  const int bare = wrap.bare;
+  set_driver(h, 0x05);
+  auto plans_of = [&](int bare_instruction, int wrapped_instruction) {
+    std::vector<HostPlan> plans;
+    for (int k : wrap.nodes) plans.push_back(host(k, wrapped_instruction, internal, 2));
+    plans.push_back(host(bare, bare_instruction, internal, 2, false));
+    return plans;
+  };
 
-  h.info("node %d's WIR forced from WS_EXTEST to WS_SAFE, then a load of WP_INTEST", target);
-  leave_wir(h, target, WS_SAFE);
-  h.cycles(4);
-  plans[1].instruction = WP_INTEST;
-  wrap.configure(plans, true);
+  h.info("WS_EXTEST at the bare node %d reads back WS_BYPASS, which it loaded last", bare);
+  wrap.configure(plans_of(WS_EXTEST, WP_INTEST), true);
   h.sender().flush(100000);
   h.cycles(100);
-  h.check(h.scan().wrapper_error() == 1ull << target, "model flags %016llx, expected host %d from the readback",
-          static_cast<unsigned long long>(h.scan().wrapper_error()), target);
+  h.check(h.scan().wrapper_error() == 0, "model flags %016llx after the first load",
+          static_cast<unsigned long long>(h.scan().wrapper_error()));
+  wrap.check_registers("first load");
+
+  h.info("WS_SAFE at node %d reads back WS_BYPASS where WS_EXTEST was loaded", bare);
+  wrap.configure(plans_of(WS_SAFE, WS_INTEST), true);
+  h.sender().flush(100000);
+  h.cycles(100);
+  h.check(h.scan().wrapper_error() == 1ull << bare, "model flags %016llx, expected host %d from the readback",
+          static_cast<unsigned long long>(h.scan().wrapper_error()), bare);
   wrap.check_registers("after the readback mismatch");
   h.scan().reset_counters();
   wrap.run(2);
-  h.check(wrap.failing().empty(), "%zu failing shifts under the loaded WP_INTEST", wrap.failing().size());
-
-  h.info("two more hosts left in other instructions");
-  leave_wir(h, wrap.nodes[0], WS_CLAMP);
-  leave_wir(h, wrap.nodes[2], 9);
-  h.cycles(4);
-  plans[0].instruction = WS_SAFE;
-  plans[2].instruction = WS_CLAMP;
-  wrap.configure(plans, true);
-  h.sender().flush(100000);
-  h.cycles(100);
-  h.check(h.scan().wrapper_error() == ((1ull << target) | (1ull << wrap.nodes[0]) | (1ull << wrap.nodes[2])),
-          "model flags %016llx after three mismatches", static_cast<unsigned long long>(h.scan().wrapper_error()));
-  wrap.check_registers("after three mismatches");
+  h.check(wrap.failing().empty(), "%zu failing shifts under the WS_INTEST loaded beside the mismatch",
+          wrap.failing().size());
 
   h.info("sticky-fail clear");
   wrap.clear_sticky();
@@ -743,10 +740,19 @@ CPN_TEST(wrap_readback_error) {
           static_cast<unsigned long long>(h.scan().wrapper_error()));
   wrap.check_registers("after the clear");
 
-  h.info("a clean load keeps the flags clear");
-  plans[1].instruction = WS_INTEST;
-  wrap.configure(plans, true);
+  h.info("a mismatch again, then a load that reads back what was loaded");
+  wrap.configure(plans_of(WS_CLAMP, WP_EXTEST), true);
   h.sender().flush(100000);
   h.cycles(100);
-  wrap.check_registers("after a clean load");
+  wrap.check_registers("second mismatch");
+  h.check(h.scan().wrapper_error() == 1ull << bare, "model flags %016llx after the second mismatch",
+          static_cast<unsigned long long>(h.scan().wrapper_error()));
+  wrap.clear_sticky();
+  wrap.configure(plans_of(WS_CLAMP, WS_EXTEST), true);
+  wrap.configure(plans_of(WS_CLAMP, WS_BYPASS), true);
+  h.sender().flush(100000);
+  h.cycles(100);
+  h.check(h.scan().wrapper_error() == 0, "model flags %016llx after loads at the wrapped nodes only",
+          static_cast<unsigned long long>(h.scan().wrapper_error()));
+  wrap.check_registers("after clean loads");
 }

@@ -84,15 +84,21 @@ CPN_TEST(wrap_flight_mailbox) {
   auto result = h.wait_lbist_result(40000 + 4 * lbist_run_cycles(12, 6, 3));
   lbist_test::check_complete(h, result, request, signatures, "mailbox LBIST under WS_SAFE");
 
-  h.info("a wrapper left in another instruction, flags over APB");
-  leave_wir(h, target, WS_CLAMP);
-  h.cycles(4);
+  h.info("two instruction changes at the bare node %d from the mailbox, flags over APB", wrap.bare);
   plans[1].instruction = WS_INTEST;
-  list = wrap.records(plans, &frames, &frame_bits);
-  flight_test::mailbox_config(wrap.scan, mailbox, frames, frame_bits, list, false);
-  h.cycles(200);
-  h.check(h.scan().wrapper_error() == 1ull << target, "model flags %016llx, expected host %d",
-          static_cast<unsigned long long>(h.scan().wrapper_error()), target);
+  HostPlan bare;
+  bare.node = wrap.bare;
+  bare.active = false;
+  for (const int instruction : {WS_EXTEST, WS_SAFE}) {
+    bare.instruction = instruction;
+    std::vector<HostPlan> with_bare = plans;
+    with_bare.push_back(bare);
+    list = wrap.records(with_bare, &frames, &frame_bits);
+    flight_test::mailbox_config(wrap.scan, mailbox, frames, frame_bits, list, false);
+    h.cycles(200);
+  }
+  h.check(h.scan().wrapper_error() == 1ull << wrap.bare, "model flags %016llx, expected host %d",
+          static_cast<unsigned long long>(h.scan().wrapper_error()), wrap.bare);
   wrap.check_registers("readback mismatch after a mailbox CONFIG");
 
   h.info("network back to the port, sticky-fail clear");

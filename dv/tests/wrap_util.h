@@ -102,18 +102,11 @@ inline std::pair<int, int> input_cell_exit(int input, bool serial, int channels)
 
 // Harness access to the testbench's wrapper side. Every setting goes to the testbench and
 // the model alike.
-inline void set_faults(Harness& h, const std::vector<InterconnectFault>& faults) {
-  h.set_interconnect_faults(faults);
+inline bool set_faults(Harness& h, const std::vector<InterconnectFault>& faults) {
+  return h.check(h.set_interconnect_faults(faults), "the harness refused %zu interconnect faults", faults.size());
 }
 inline void set_driver(Harness& h, uint32_t value) { h.set_driver(value & 0x1F, false); }
-inline void toggle_driver(Harness& h) { h.set_driver(h.scan().driver(), true); }
-
-// Leaves a testbench wrapper in another instruction, as an upset of wrstn outside the
-// block would, by forcing every WIR copy for one edge; the model's wrapper follows
-inline void leave_wir(Harness& h, int node, int opcode) {
-  h.force_wir(node, opcode);
-  h.scan().set_wrapper_wir(node, opcode);
-}
+inline void toggle_driver(Harness& h) { h.set_driver(h.driver_value(), true); }
 
 struct FuncSample {
   uint32_t func_in = 0;
@@ -171,9 +164,10 @@ class WrapSession {
   explicit WrapSession(Harness& harness) : h(harness), scan(harness) {
     for (int k = 0; k < h.cfg().num_nodes; ++k)
       if (h.scan().is_wrapped(k)) nodes.push_back(k);
-    h.check(nodes == contract_wrapped(h.cfg().cfg_sel),
-            "wrapped-node mask %016llx of the testbench differs from the contract's list for "
-            "configuration %d",
+    h.check(nodes == contract_wrapped(h.cfg().cfg_sel) && h.wrapped_mask() == h.scan().wrapped(),
+            "wrapped-node mask %016llx of the testbench (model %016llx) differs from the contract's "
+            "list for configuration %d",
+            static_cast<unsigned long long>(h.wrapped_mask()),
             static_cast<unsigned long long>(h.scan().wrapped()), h.cfg().cfg_sel);
     for (int k = 0; k < h.cfg().num_nodes && bare < 0; ++k)
       if (!h.scan().is_wrapped(k)) bare = k;
