@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <memory>
 
-#include "compress_util.h"
 #include "cpn_harness.h"
 #include "lbist_util.h"
 #include "top_util.h"
