@@ -153,3 +153,8 @@ ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 sim_run_netlist = $(SIMULATOR) sim -f $(1) $(ASAP7_CELL_MODELS) -nospecify --top $(3) --seed $(4) \
   -sv_lib $(basename $(2)) -GCFG_SEL=$(5) $(6)
+
+# Run a testbench without a DPI library on a netlist from unknown values,
+# with the cell models of the platform: file list, top, seed, other options
+sim_run_gates = $(SIMULATOR) sim $(SIM_THREAD_ARGS) -f $(1) $(ASAP7_CELL_MODELS) -nospecify --top $(2) \
+  --seed $(3) $(4)
