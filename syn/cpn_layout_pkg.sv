@@ -34,4 +34,19 @@ package cpn_layout_pkg;
     return cfg;
   endfunction
 
+  // Core wrapper at a representative size: 256 inputs, 256 outputs, 8
+  // internal chains and the 512 boundary cells in 4 WBR chains of 128
+  function automatic cpn_wrapper_cfg_t layout_cfg_wrapper();
+    cpn_wrapper_cfg_t cfg;
+    cfg.inputs = 256;
+    cfg.outputs = 256;
+    cfg.chains = 8;
+    cfg.wbr_chains = 4;
+    return cfg;
+  endfunction
+
+  // Safe values of that wrapper, with both ones and zeros in every byte
+  localparam logic [255:0] WRAPPER_SAFE_INPUTS = {32{8'h5A}};
+  localparam logic [255:0] WRAPPER_SAFE_OUTPUTS = {32{8'h13}};
+
 endpackage

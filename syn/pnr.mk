@@ -5,11 +5,13 @@
 # The units that configuration shrinks are laid out alone at their largest
 # size: the network root of 64 nodes, an MBIST engine serving 32 macros with
 # its analyzer, and the loader with scrub and its image RAM for 512 macros.
+# The core wrapper, which the tops do not hold, is laid out alone at a
+# representative size.
 
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_EQ_BUDGET ?= 3600
-PNR_LAYOUTS := ground flight root engine loader
+PNR_LAYOUTS := ground flight root engine loader wrapper
 PNR_LAYOUT_CONFIG := $(CURDIR)/syn/layout/config.mk
 
 # Each layout: top, file lists, top parameters, SDC, clocks, core
@@ -64,6 +66,20 @@ PNR_CLOCKS_loader := clk
 PNR_UTIL_loader := 35
 PNR_DENSITY_loader := 0.55
 PNR_VOTED_loader := no
+
+# Core wrapper of 256 inputs, 256 outputs, 8 internal chains and 4 WBR
+# chains, with its own SDC. Its functional and WPP paths pass through it
+# without a register. The die must be large enough to place its 1,100 or so
+# ports.
+PNR_TOP_wrapper := cpn_wrapper
+PNR_FILES_wrapper := rtl/wrapper.f syn/cpn_layout_pkg.sv
+PNR_PARAMS_wrapper := CFG=cpn_layout_pkg::layout_cfg_wrapper() \
+  SAFE_INPUTS=cpn_layout_pkg::WRAPPER_SAFE_INPUTS SAFE_OUTPUTS=cpn_layout_pkg::WRAPPER_SAFE_OUTPUTS
+PNR_SDC_wrapper := syn/cpn_wrapper.sdc
+PNR_CLOCKS_wrapper := clk
+PNR_UTIL_wrapper := 30
+PNR_DENSITY_wrapper := 0.55
+PNR_VOTED_wrapper := yes
 
 # Folders of the flow for a layout
 pnr_work = $(abspath $(PNR_DIR)/$(1)/flow)
@@ -213,3 +229,35 @@ pnr-sim-$(1): $(PNR_DIR)/$(1)/sim/files.f $$(TOP_SIM_LIB) $$(TOP_BUILD)/rs_vecto
 	done; exit $$$$status
 endef
 $(foreach layout,$(PNR_SIM_TOPS),$(eval $(call pnr_sim_rules,$(layout))))
+
+# Netlist test of the core wrapper: the directed test of
+# dv/netlist/tb_wrapper.sv on the RTL, which checks the test itself, then on
+# the synthesized and the routed netlists from unknown values, each with
+# every control output checked once wrstn is released
+PNR_SIM_WRAPPER_SEED ?= 1
+PNR_SIM_WRAPPER_SOURCES = $(abspath syn/cpn_layout_pkg.sv dv/netlist/cpn_known_check.sv \
+  dv/netlist/tb_wrapper.sv)
+PNR_SIM_WRAPPER_NETLISTS := synth:$(PNR_DIR)/wrapper/synth/netlist.v \
+  routed:$(call pnr_results,wrapper)/6_final.v
+
+.PHONY: pnr-sim-wrapper
+
+pnr-sim: pnr-sim-wrapper
+
+pnr-sim-wrapper: $(PNR_DIR)/wrapper/synth/netlist.v $(call pnr_results,wrapper)/6_final.v \
+    $(PNR_SIM_WRAPPER_SOURCES) | $(LOGS)
+	@rm -rf $(PNR_DIR)/wrapper/sim && mkdir -p $(PNR_DIR)/wrapper/sim
+	@log=$(LOGS)/pnr-sim-wrapper.log && rm -f $$log && status=0 && \
+	echo "Netlist wrapper: running tb_wrapper on the RTL with seed $(PNR_SIM_WRAPPER_SEED)" | tee -a $$log; \
+	$(call sim_run,$(PNR_FILES_wrapper),dv/netlist/cpn_known_check.sv dv/netlist/tb_wrapper.sv,tb_wrapper,$(PNR_SIM_WRAPPER_SEED),) \
+	  2>&1 | tee -a $$log || { status=1; echo "FAIL tb_wrapper.rtl" | tee -a $$log; }; \
+	for item in $(PNR_SIM_WRAPPER_NETLISTS); do \
+	  name=$${item%%:*}; netlist=$${item#*:}; list=$(PNR_DIR)/wrapper/sim/$$name.f; \
+	  for file in $(abspath rtl/common/cpn_pkg.sv) $(PNR_SIM_WRAPPER_SOURCES) $$netlist; do echo $$file; done > $$list; \
+	  echo "Netlist wrapper: running tb_wrapper on the $$name netlist with seed $(PNR_SIM_WRAPPER_SEED)" | tee -a $$log; \
+	  start=$$(date +%s); \
+	  $(call sim_run_gates,$$list,tb_wrapper,$(PNR_SIM_WRAPPER_SEED),-D GATES) 2>&1 | tee -a $$log; \
+	  code=$${PIPESTATUS[0]}; \
+	  echo "Netlist wrapper: $$name netlist ended with exit $$code after $$(( $$(date +%s) - start )) s" | tee -a $$log; \
+	  if [ $$code -ne 0 ]; then status=1; echo "FAIL tb_wrapper.$$name (exit $$code)" | tee -a $$log; fi; \
+	done; exit $$status

@@ -10,7 +10,7 @@ import sys
 CORNERS = ("WC", "BC")
 CORNER_FIELDS = ("setup_wns", "setup_tns", "setup_worst", "hold_wns", "hold_tns", "hold_worst")
 COUNT_FIELDS = ("signal_nets", "unrouted_nets", "cells", "macros")
-FIGURE_FIELDS = ("area", "core_area", "utilization")
+FIGURE_FIELDS = ("area", "core_area", "utilization", "wire_length")
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 DRC_ENTRY_RE = re.compile(r"^\s*violation type:\s*(\S.*)$")
 DRC_LAYER_RE = re.compile(r"^\s*bbox\s*=.*\bon Layer\s+(\S+)\s*$")
@@ -107,7 +107,8 @@ def main():
               f"hold worst {values['hold_worst']:.2f} ps, TNS {values['hold_tns']:.2f} ps")
     print(f"{args.name}: {figures['cells']} cells ({figures['macros']} macros), area {figures['area']:.1f} um2, "
           f"core {figures['core_area']:.1f} um2, utilization {figures['utilization']:.1f}%")
-    print(f"{args.name}: {figures['signal_nets']} signal nets, {figures['unrouted_nets']} unrouted")
+    print(f"{args.name}: {figures['signal_nets']} signal nets, {figures['unrouted_nets']} unrouted, "
+          f"{figures['wire_length']:.0f} um of routed wire")
 
     # Judge
     failures = []

@@ -15,13 +15,18 @@ foreach corner $::env(CORNERS) {
   puts $summary $line
 }
 
-# Count signal nets with two or more pins and no wire
+# Count signal nets with two or more pins and no wire, and sum the length
+# of the routed signal wires
 set block [ord::get_db_block]
 set unrouted 0
 set signal_nets 0
+set wire_length 0
 foreach net [$block getNets] {
   if { [$net getSigType] ne "SIGNAL" } {
     continue
+  }
+  if { [$net getWire] ne "NULL" } {
+    set wire_length [expr { $wire_length + [[$net getWire] getLength] }]
   }
   if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
     continue
@@ -33,6 +38,7 @@ foreach net [$block getNets] {
 }
 puts $summary "signal_nets $signal_nets"
 puts $summary "unrouted_nets $unrouted"
+puts $summary [format "wire_length %.1f" [expr { double($wire_length) / [$block getDbUnitsPerMicron] }]]
 
 # Count cells and macros, and take the area and utilization of the core
 set cells 0

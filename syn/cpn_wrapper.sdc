@@ -1,0 +1,48 @@
+# Core wrapper constraints (times in picoseconds)
+
+# Clock: WRCK is the fabric clock at 320 MHz
+create_clock -name clk -period 3125 [get_ports clk]
+
+# Ports are timed against a virtual copy of clk with no latency, as at the
+# tops and the units
+create_clock -name clk_io -period 3125
+
+# Setup keeps 60 ps for jitter and the estimate of wires, hold 20 ps, as at
+# the tops
+set_clock_uncertainty -setup 60 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
+
+# The functional paths func_in to core_in and core_out to func_out, and the
+# WPP paths to and from the internal chains, pass through the wrapper
+# without a register. Each side of the wrapper keeps 1,200 ps: the
+# neighbouring core's logic, its wrapper and the interconnect before
+# func_in, the core's logic behind core_in, and the host's registers and
+# the wires of the top before the WPP and the WSP. That leaves 665 ps of the
+# cycle to a path through the wrapper, and 1,865 ps from a wrapper register
+# to an output.
+#
+# Every input comes from a register of the host, the core or a neighbouring
+# core on the same clock tree as the wrapper, so it changes no earlier than
+# that register's clock-to-output delay after the tree latency (some 180 ps
+# at WC in this layout). The minimum input delay is 200 ps. With the 50 ps of
+# the tops, each of the 512 boundary cells that captures its pin missed hold
+# by up to 120 ps against the virtual clock, and the layout ran out of hold
+# buffers at -112 ps.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk_io -max 1200 $data_inputs
+set_input_delay -clock clk_io -min 200 $data_inputs
+set_output_delay -clock clk_io -max 1200 [all_outputs]
+set_output_delay -clock clk_io -min 50 [all_outputs]
+
+# wrstn is the host's synchronized reset net. It asserts asynchronously and
+# is released by the synchronizer of the top, which the wrapper does not
+# hold, so its port path is not timed.
+set_false_path -from [get_ports wrstn]
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs]
+
+# Design rules, as at the tops
+set_max_transition 320 [current_design]
+set_max_capacitance 25 [current_design]
+set_max_fanout 16 [current_design]
