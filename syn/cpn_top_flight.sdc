@@ -31,6 +31,16 @@ set_input_delay -clock clk_io -min 50 $fabric_inputs
 set_output_delay -clock clk_io -max 1000 $fabric_outputs
 set_output_delay -clock clk_io -min 50 $fabric_outputs
 
+# Wrapper serial ports, with the delays of the scan ports. wrstn is the
+# synchronized fabric reset, which the wrappers' registers must see released
+# within the cycle as the hosts' own registers do, so it is timed as well.
+set wsp_inputs [get_ports {wso*}]
+set wsp_outputs [get_ports {wsi* wrstn* select_wir* shift_wr* capture_wr* update_wr*}]
+set_input_delay -clock clk_io -max 1000 $wsp_inputs
+set_input_delay -clock clk_io -min 50 $wsp_inputs
+set_output_delay -clock clk_io -max 1000 $wsp_outputs
+set_output_delay -clock clk_io -min 50 $wsp_outputs
+
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs]
 

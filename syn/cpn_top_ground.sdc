@@ -46,6 +46,16 @@ set_input_delay -clock clk_io -min 50 $fabric_inputs
 set_output_delay -clock clk_io -max 1000 $fabric_outputs
 set_output_delay -clock clk_io -min 50 $fabric_outputs
 
+# Wrapper serial ports, with the delays of the scan ports. wrstn is the
+# synchronized fabric reset, which the wrappers' registers must see released
+# within the cycle as the hosts' own registers do, so it is timed as well.
+set wsp_inputs [get_ports {wso*}]
+set wsp_outputs [get_ports {wsi* wrstn* select_wir* shift_wr* capture_wr* update_wr*}]
+set_input_delay -clock clk_io -max 1000 $wsp_inputs
+set_input_delay -clock clk_io -min 50 $wsp_inputs
+set_output_delay -clock clk_io -max 1000 $wsp_outputs
+set_output_delay -clock clk_io -min 50 $wsp_outputs
+
 # TAP ports; TDO changes on the falling edge of TCK
 set_input_delay -clock tck -max 8000 [get_ports {tms tdi}]
 set_input_delay -clock tck -min 500 [get_ports {tms tdi}]
