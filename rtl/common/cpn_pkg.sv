@@ -586,12 +586,15 @@ package cpn_pkg;
     int unsigned wbr_chains;
   } cpn_wrapper_cfg_t;
 
+  // Read by the wrapper alone, which the tops do not contain
+  /* verilator lint_off UNUSEDPARAM */
   localparam cpn_wrapper_cfg_t CPN_WRAPPER_CFG_DEFAULT = '{
     inputs: 8,
     outputs: 8,
     chains: 2,
     wbr_chains: 2
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   function automatic logic cpn_wir_listed(input logic [WIR_W-1:0] opcode);
     return opcode <= WP_INTEST;

@@ -127,21 +127,18 @@ module cpn_scan_net
         .scan_capture(scan_capture[k]),
         .scan_ce     (scan_ce[k]),
         .scan_out    (scan_out[k]),
+        .wsi         (wsi[k]),
+        .wso         (wso[k]),
+        .select_wir  (select_wir[k]),
+        .shift_wr    (shift_wr[k]),
+        .capture_wr  (capture_wr[k]),
+        .update_wr   (update_wr[k]),
+        .wrapper_error(host_wrapper_error[k]),
         .log_req     (log_req[k]),
         .log_word    (log_word[k]),
         .log_count   (log_count[k]),
         .lbist_busy  (host_busy[k])
     );
-  end
-
-  // Hold the wrapper serial ports idle
-  for (genvar k = 0; k < N; k++) begin : g_wsp
-    assign wsi[k] = 1'b0;
-    assign select_wir[k] = 1'b0;
-    assign shift_wr[k] = 1'b0;
-    assign capture_wr[k] = 1'b0;
-    assign update_wr[k] = 1'b0;
-    assign host_wrapper_error[k] = 1'b0;
   end
 
   assign sticky_fail   = MAX_NODES'(host_fail);
