@@ -78,6 +78,37 @@ module tb_wrapper_env
   assign pins_if.core_in = 128'(core_in);
   assign pins_if.func_out = 128'(func_out);
 
+  // Upset one WIR copy just after the falling edge that the test asks for,
+  // and check that the next rising edge has voted it back
+  initial begin
+    pins_if.upset_errors = 0;
+    forever begin
+      @(negedge clk);
+      #0.1;
+      if (pins_if.upset_copy != 0) begin
+        case (pins_if.upset_copy)
+          1: force u_wrapper.u_wir.u_update.copy_a = pins_if.upset_value;
+          2: force u_wrapper.u_wir.u_update.copy_b = pins_if.upset_value;
+          default: force u_wrapper.u_wir.u_update.copy_c = pins_if.upset_value;
+        endcase
+        #0.3;
+        case (pins_if.upset_copy)
+          1: release u_wrapper.u_wir.u_update.copy_a;
+          2: release u_wrapper.u_wir.u_update.copy_b;
+          default: release u_wrapper.u_wir.u_update.copy_c;
+        endcase
+        @(posedge clk);
+        #0.5;
+        if (u_wrapper.u_wir.u_update.copy_a != u_wrapper.u_wir.u_update.copy_b ||
+            u_wrapper.u_wir.u_update.copy_b != u_wrapper.u_wir.u_update.copy_c) begin
+          $display("ERROR wrapper_%s: WIR copy %0d still differs after the edge", NAME,
+                   pins_if.upset_copy);
+          pins_if.upset_errors++;
+        end
+      end
+    end
+  end
+
   wrapper_test test;
 
   // Read the seed list, run every case, then report

@@ -9,7 +9,7 @@ WRAPPER_SEEDS ?= 11,23,37
 WRAPPER_RANDOM_CYCLES ?= 4000
 WRAPPER_RESET_SEED ?= 5
 WRAPPER_RTL = rtl/common/cpn_pkg.sv $(filter-out rtl/common/cpn_pkg.sv,$(call list_sources,rtl/wrapper.f))
-WRAPPER_BINDS := $(wildcard dv/tb/bind/wrapper_props.sv dv/tb/bind/cover_wrapper.sv)
+WRAPPER_BINDS := dv/tb/bind/wrapper_props.sv dv/tb/bind/cover_wrapper.sv dv/tb/bind/voted_reg_props.sv
 WRAPPER_TB_SOURCES := dv/unit/wrapper/wrapper_pins_if.sv dv/unit/wrapper/wrapper_ref_pkg.sv \
   dv/unit/wrapper/wrapper_test_pkg.sv dv/unit/wrapper/tb_wrapper_env.sv dv/unit/wrapper/tb_wrapper.sv
 

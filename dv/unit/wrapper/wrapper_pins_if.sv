@@ -27,4 +27,9 @@ interface wrapper_pins_if (
   logic [127:0] core_in;
   logic [127:0] core_out;
   logic [127:0] func_out;
+
+  // Upset of one voted WIR copy in this cycle: 1 to 3 name the copies, 0 none
+  int           upset_copy;
+  logic [  3:0] upset_value;
+  int           upset_errors;
 endinterface

@@ -43,6 +43,13 @@ package wrapper_test_pkg;
     functional_bits_t seen_core_in;
     functional_bits_t seen_func_out;
 
+    // Upset of one WIR copy asked for the next cycle, and the wrapper-side
+    // errors counted when the case began
+    int               upset_copy;
+    bit         [3:0] upset_value;
+    int               upsets;
+    int               upset_errors_before;
+
     // Cycle-by-cycle pin trace for a failure report, from +trace=NAME
     bit               trace;
 
@@ -86,6 +93,7 @@ package wrapper_test_pkg;
       rng = new(64'(L * 131 + W * 7 + I));
       pins = '{default: '0};
       pins.wrstn = 1'b1;
+      apply();
       serial_order = '{OP_WS_PRELOAD, OP_WS_EXTEST, OP_WS_INTEST};
       test_order = '{OP_WS_EXTEST, OP_WP_INTEST, OP_WS_INTEST, OP_WP_EXTEST, OP_WS_PRELOAD};
       errors = 0;
@@ -93,6 +101,9 @@ package wrapper_test_pkg;
       compares = 0;
       unlisted_loads = 0;
       resets_seen = 0;
+      upsets = 0;
+      upset_copy = 0;
+      upset_value = '0;
       last_loaded = OP_WS_BYPASS;
       last_loaded_known = 1'b1;
       in_load = 1'b0;
@@ -128,7 +139,7 @@ package wrapper_test_pkg;
     endfunction
 
     // Copy the pins into the wrapper's inputs
-    task apply();
+    function void apply();
       pins_if.wrstn = pins.wrstn;
       pins_if.wsi = pins.wsi;
       pins_if.select_wir = pins.select_wir;
@@ -142,7 +153,9 @@ package wrapper_test_pkg;
       pins_if.core_so = pins.core_so;
       pins_if.func_in = pins.func_in;
       pins_if.core_out = pins.core_out;
-    endtask
+      pins_if.upset_copy = upset_copy;
+      pins_if.upset_value = upset_value;
+    endfunction
 
     function void compare_bit(string port, int index, logic seen, bit expected);
       if (seen !== logic'(expected))
@@ -179,6 +192,8 @@ package wrapper_test_pkg;
     task run_cycle_wrstn(bit fall, bit rise);
       bit [3:0] op;
       apply();
+      if (upset_copy != 0) upsets++;
+      upset_copy = 0;
       #1;
       if (fall) begin
         pins.wrstn = 1'b0;
@@ -283,19 +298,16 @@ package wrapper_test_pkg;
     // Sequences
     // ---------------------------------------------------------------------------
 
-    // Reset asserted and released away from the rising edge: within one cycle
-    // when cycles is 0, else held over the given edges with random strobes
+    // Reset asserted and released away from the rising edge and held over the
+    // given edges, at least one, with random strobes. The fabric's reset net is
+    // released by a synchronizer, so it never pulses between two edges.
     task reset_wrapper(int cycles);
-      randomize_data();
-      random_wsp_strobe(rng.chance(50), 30);
-      random_wpp_strobes();
-      run_cycle_wrstn(1'b1, cycles == 0);
-      for (int k = 1; k <= cycles; k++) begin
+      for (int k = 0; k <= cycles; k++) begin
         randomize_data();
         random_wsp_strobe(rng.chance(50), 30);
         random_wpp_strobes();
         if (k == cycles) quiet_strobes();
-        run_cycle_wrstn(1'b0, k == cycles);
+        run_cycle_wrstn(k == 0, k == cycles);
       end
     endtask
 
@@ -571,10 +583,13 @@ package wrapper_test_pkg;
       case_name = title;
       case_errors = 0;
       reports = 0;
+      upset_errors_before = pins_if.upset_errors;
       $display("wrapper_%s: case %s from cycle %0d", name, title, cycle);
     endtask
 
     task end_case();
+      if (pins_if.upset_errors != upset_errors_before)
+        fail($sformatf("%0d upsets not corrected", pins_if.upset_errors - upset_errors_before));
       if (case_errors == 0) $display("PASS wrapper_%s_%s", name, case_name);
       else $display("FAIL wrapper_%s_%s (%0d errors)", name, case_name, case_errors);
     endtask
@@ -719,6 +734,37 @@ package wrapper_test_pkg;
       end_case();
     endtask
 
+    // Every wrong value in every WIR copy under every listed instruction: the
+    // outputs do not move, the copy is voted back at the next edge and the next
+    // load reads back the instruction
+    task case_upset();
+      begin_case("upset");
+      for (int op = 0; op < 8; op++) begin
+        load_wir(4'(op));
+        for (int copy = 1; copy <= 3; copy++) begin
+          for (int value = 0; value < OPCODES; value++) begin
+            if (value == op) continue;
+            randomize_data();
+            random_wsp_strobe(1'b0, 50);
+            random_wpp_strobes();
+            upset_copy = copy;
+            upset_value = 4'(value);
+            run_cycle();
+
+            // Leave one edge without an upset, because the wrapper's own
+            // assertion takes two upsets in consecutive cycles as one that
+            // was not corrected
+            randomize_data();
+            random_wsp_strobe(1'b0, 50);
+            random_wpp_strobes();
+            run_cycle();
+          end
+        end
+      end
+      load_wir(OP_WS_BYPASS);
+      end_case();
+    endtask
+
     // Random operation on a fixed seed
     task case_random(int seed, int cycles_to_run);
       longint stop;
@@ -757,10 +803,19 @@ package wrapper_test_pkg;
             random_wpp_strobes();
             run_cycle();
           end
-        end else if (choice < 99) begin
+        end else if (choice < 97) begin
           quiet_cycles(1 + rng.below(4));
+        end else if (choice < 99) begin
+          // An upset in one WIR copy while the strobes run
+          randomize_data();
+          random_wsp_strobe(1'b0, 30);
+          random_wpp_strobes();
+          upset_copy = 1 + rng.below(3);
+          upset_value = 4'(rng.below(OPCODES));
+          run_cycle();
+          quiet_cycles(1);
         end else begin
-          reset_wrapper(rng.below(3));
+          reset_wrapper(1 + rng.below(3));
         end
       end
       load_wir(OP_WS_BYPASS);
@@ -781,8 +836,9 @@ package wrapper_test_pkg;
       end
       if (unlisted_loads == 0) fail("no unlisted opcode loaded");
       if (resets_seen < 3) fail("fewer than three resets");
-      $display("wrapper_%s: %0d cycles, %0d compares, %0d unlisted loads, %0d resets", name, cycle,
-               compares, unlisted_loads, resets_seen);
+      if (upsets < 3 * 15 * 8) fail("fewer WIR upsets than the upset case gives");
+      $display("wrapper_%s: %0d cycles, %0d compares, %0d unlisted loads, %0d resets, %0d upsets",
+               name, cycle, compares, unlisted_loads, resets_seen, upsets);
       end_case();
     endtask
 
@@ -797,6 +853,7 @@ package wrapper_test_pkg;
       case_parallel();
       case_held();
       case_reset_mid();
+      case_upset();
       foreach (seeds[k]) case_random(seeds[k], random_cycles);
       case_reach();
     endtask
