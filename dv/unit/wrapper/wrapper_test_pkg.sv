@@ -50,8 +50,10 @@ package wrapper_test_pkg;
     int               upsets;
     int               upset_errors_before;
 
-    // Cycle-by-cycle pin trace for a failure report, from +trace=NAME
+    // Cycle-by-cycle pin trace for a failure report, from +trace=NAME, and a
+    // suffix of the case names that tells the simulators apart, from +tag=
     bit               trace;
+    string            tag;
 
     // Checks start at the first reset, because the wrapper's flops start random
     bit               settled;
@@ -112,6 +114,7 @@ package wrapper_test_pkg;
         string traced;
         trace = $value$plusargs("trace=%s", traced) && traced == name;
       end
+      if (!$value$plusargs("tag=%s", tag)) tag = "";
     endfunction
 
     function channel_bits_t channel_mask(int width);
@@ -484,7 +487,7 @@ package wrapper_test_pkg;
       stimulus = new[M];
       foreach (stimulus[c]) begin
         stimulus[c] = new[longest];
-        foreach (stimulus[c][j]) stimulus[c][j] = rng.chance(50);
+        for (int j = 0; j < longest; j++) stimulus[c][j] = rng.chance(50);
       end
       parallel_shift(stimulus, again);
       parallel_shift(stimulus, again);
@@ -590,8 +593,8 @@ package wrapper_test_pkg;
     task end_case();
       if (pins_if.upset_errors != upset_errors_before)
         fail($sformatf("%0d upsets not corrected", pins_if.upset_errors - upset_errors_before));
-      if (case_errors == 0) $display("PASS wrapper_%s_%s", name, case_name);
-      else $display("FAIL wrapper_%s_%s (%0d errors)", name, case_name, case_errors);
+      if (case_errors == 0) $display("PASS wrapper_%s_%s%s", name, case_name, tag);
+      else $display("FAIL wrapper_%s_%s%s (%0d errors)", name, case_name, tag, case_errors);
     endtask
 
     // Paths after reset: WS_BYPASS, the update stage at the safe values
@@ -846,6 +849,15 @@ package wrapper_test_pkg;
     task run(int seeds[$], int random_cycles);
       $display("wrapper_%s: I = %0d, O = %0d, chains = %0d, M = %0d, WBR chains of %0d to %0d cells",
                name, I, O, C, M, model.chain_length[M-1], model.chain_length[0]);
+      // Power-on: the fabric's reset net is low before the first edge
+      #0.5;
+      pins.wrstn = 1'b0;
+      apply();
+      settled = 1'b1;
+      model.reset();
+      last_loaded = OP_WS_BYPASS;
+      last_loaded_known = 1'b1;
+      resets_seen++;
       @(negedge pins_if.clk);
       case_reset();
       case_instructions();
