@@ -37,7 +37,7 @@ module tb_wrapper_env
   wrapper_pins_if pins_if (.clk(clk));
 
   // Wrapper under test on the low bits of the pins
-  logic [ W-1:0] wp_so;
+  logic [W-1:0] wp_so;
   logic [CC-1:0] core_si;
   logic [CC-1:0] core_ce;
   logic [INPUTS-1:0] core_in;
@@ -124,22 +124,30 @@ module tb_wrapper_env
     if (!$value$plusargs("seeds=%s", seed_list)) seed_list = "1";
     if (!$value$plusargs("random_cycles=%d", random_cycles)) random_cycles = 4000;
     value = 0;
-    any = 1'b0;
+    any   = 1'b0;
     for (int k = 0; k <= seed_list.len(); k++) begin
       if (k < seed_list.len() && seed_list[k] inside {["0" : "9"]}) begin
         value = value * 10 + int'(seed_list[k]) - int'("0");
-        any = 1'b1;
+        any   = 1'b1;
       end else if (any) begin
         seeds.push_back(value);
         value = 0;
-        any = 1'b0;
+        any   = 1'b0;
       end
     end
-    test = new(NAME, INPUTS, OUTPUTS, CHAINS, WBR_CHAINS, functional_bits_t'(SAFE_INPUTS),
-               functional_bits_t'(SAFE_OUTPUTS), pins_if);
+    test = new(
+        NAME,
+        INPUTS,
+        OUTPUTS,
+        CHAINS,
+        WBR_CHAINS,
+        functional_bits_t'(SAFE_INPUTS),
+        functional_bits_t'(SAFE_OUTPUTS),
+        pins_if
+    );
     test.run(seeds, random_cycles);
     errors = test.errors;
-    done = 1'b1;
+    done   = 1'b1;
   end
 
 endmodule

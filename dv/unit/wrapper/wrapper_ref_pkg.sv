@@ -134,38 +134,38 @@ package wrapper_ref_pkg;
 
   class wrapper_ref;
     // Sizes
-    int               inputs;
-    int               outputs;
-    int               chains;
-    int               wbr_chains;
-    int               length;
-    int               channels;
-    functional_bits_t safe_inputs;
-    functional_bits_t safe_outputs;
+    int                              inputs;
+    int                              outputs;
+    int                              chains;
+    int                              wbr_chains;
+    int                              length;
+    int                              channels;
+    functional_bits_t                safe_inputs;
+    functional_bits_t                safe_outputs;
 
     // First cell and length of every WBR chain
-    int               chain_first     [];
-    int               chain_length    [];
+    int                              chain_first  [];
+    int                              chain_length [];
 
     // WIR and WBY
-    bit [OPCODE_W-1:0] wir_shift;
-    bit [OPCODE_W-1:0] wir_update;
-    bit               bypass_bit;
-    bit               bypass_known;
+    bit               [OPCODE_W-1:0] wir_shift;
+    bit               [OPCODE_W-1:0] wir_update;
+    bit                              bypass_bit;
+    bit                              bypass_known;
 
     // WBR stages; a shift stage is not reset, so its bits start unknown
-    bit               shift_stage     [];
-    bit               shift_known     [];
-    bit               update_stage    [];
-    bit               update_known    [];
+    bit                              shift_stage  [];
+    bit                              shift_known  [];
+    bit                              update_stage [];
+    bit                              update_known [];
 
     // Events of the last edge, for the testbench's tallies
-    bit               wbr_shifted;
-    bit               wbr_captured;
-    bit               wbr_updated;
+    bit                              wbr_shifted;
+    bit                              wbr_captured;
+    bit                              wbr_updated;
 
-    function new(int inputs, int outputs, int chains, int wbr_chains,
-                 functional_bits_t safe_inputs, functional_bits_t safe_outputs);
+    function new(int inputs, int outputs, int chains, int wbr_chains, functional_bits_t safe_inputs,
+                 functional_bits_t safe_outputs);
       int quotient;
       int remainder;
       int first;
@@ -185,13 +185,13 @@ package wrapper_ref_pkg;
       chain_length = new[wbr_chains];
       first = 0;
       for (int c = 0; c < wbr_chains; c++) begin
-        chain_first[c] = first;
+        chain_first[c]  = first;
         chain_length[c] = quotient + (c < remainder ? 1 : 0);
         first += chain_length[c];
       end
 
-      shift_stage = new[length];
-      shift_known = new[length];
+      shift_stage  = new[length];
+      shift_known  = new[length];
       update_stage = new[length];
       update_known = new[length];
       foreach (shift_known[i]) shift_known[i] = 1'b0;
@@ -199,7 +199,8 @@ package wrapper_ref_pkg;
       reset();
     endfunction
 
-    // Asynchronous effect of wrstn low
+    // Asynchronous effect of wrstn low. The specification gives WBY no reset, so
+    // its bit is unknown until a shift or capture with wrstn high.
     function void reset();
       wir_update = OP_WS_BYPASS;
       wir_shift = '0;
@@ -228,7 +229,7 @@ package wrapper_ref_pkg;
     function wrapper_outputs_t evaluate(wrapper_inputs_t pins);
       wrapper_outputs_t out;
       bit [OPCODE_W-1:0] op;
-      op = instruction();
+      op  = instruction();
       out = '{default: '0};
 
       // WSO
@@ -315,11 +316,11 @@ package wrapper_ref_pkg;
       bit next_shift[];
       bit next_known[];
       bit next_update[];
-    bit next_update_known[];
+      bit next_update_known[];
 
-      wbr_shifted = 1'b0;
+      wbr_shifted  = 1'b0;
       wbr_captured = 1'b0;
-      wbr_updated = 1'b0;
+      wbr_updated  = 1'b0;
       if (!pins.wrstn) begin
         reset();
         return;
@@ -352,11 +353,11 @@ package wrapper_ref_pkg;
       end else begin
         // WBY
         if (pins.shift_wr) begin
-          bypass_bit = pins.wsi;
+          bypass_bit   = pins.wsi;
           bypass_known = 1'b1;
         end
         if (pins.capture_wr) begin
-          bypass_bit = 1'b0;
+          bypass_bit   = 1'b0;
           bypass_known = 1'b1;
         end
       end

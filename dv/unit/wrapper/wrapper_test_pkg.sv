@@ -13,68 +13,68 @@ package wrapper_test_pkg;
   // Runs every case on one wrapper through its pins, compares every output with
   // the model twice a cycle and reports a PASS or FAIL line per case
   class wrapper_test;
-    string            name;
-    int               I;
-    int               O;
-    int               OC;
-    int               C;
-    int               CC;
-    int               M;
-    int               W;
-    int               L;
-    functional_bits_t safe_inputs;
-    functional_bits_t safe_outputs;
-    virtual wrapper_pins_if pins_if;
+    string                        name;
+    int                           I;
+    int                           O;
+    int                           OC;
+    int                           C;
+    int                           CC;
+    int                           M;
+    int                           W;
+    int                           L;
+    functional_bits_t             safe_inputs;
+    functional_bits_t             safe_outputs;
+    virtual wrapper_pins_if       pins_if;
 
-    wrapper_ref       model;
-    stimulus_random   rng;
-    wrapper_inputs_t  pins;
+    wrapper_ref                   model;
+    stimulus_random               rng;
+    wrapper_inputs_t              pins;
 
-    string            case_name;
-    int               case_errors;
-    int               errors;
-    int               reports;
-    longint           cycle;
-    longint           compares;
+    string                        case_name;
+    int                           case_errors;
+    int                           errors;
+    int                           reports;
+    longint                       cycle;
+    longint                       compares;
 
     // Outputs seen before the last rising edge
-    logic             seen_wso;
-    channel_bits_t    seen_wp_so;
-    functional_bits_t seen_core_in;
-    functional_bits_t seen_func_out;
+    logic                         seen_wso;
+    channel_bits_t                seen_wp_so;
+    functional_bits_t             seen_core_in;
+    functional_bits_t             seen_func_out;
 
     // Upset of one WIR copy asked for the next cycle, and the wrapper-side
     // errors counted when the case began
-    int               upset_copy;
-    bit         [3:0] upset_value;
-    int               upsets;
-    int               upset_errors_before;
+    int                           upset_copy;
+    bit                     [3:0] upset_value;
+    int                           upsets;
+    int                           upset_errors_before;
 
     // Cycle-by-cycle pin trace for a failure report, from +trace=NAME, and a
     // suffix of the case names that tells the simulators apart, from +tag=
-    bit               trace;
-    string            tag;
+    bit                           trace;
+    string                        tag;
 
     // Checks start at the first reset, because the wrapper's flops start random
-    bit               settled;
+    bit                           settled;
 
     // Opcode the testbench last loaded, which the next load must read back, and
     // whether a WIR update outside a load has made it stale
-    bit         [3:0] last_loaded;
-    bit               last_loaded_known;
-    bit               in_load;
+    bit                     [3:0] last_loaded;
+    bit                           last_loaded_known;
+    bit                           in_load;
 
     // Cycles and WBR events seen under each decoded instruction, and unlisted loads
-    int               cycles_under   [8];
-    int               shifts_under   [8];
-    int               captures_under [8];
-    int               updates_under  [8];
-    int               unlisted_loads;
-    int               resets_seen;
+    int                           cycles_under        [8];
+    int                           shifts_under        [8];
+    int                           captures_under      [8];
+    int                           updates_under       [8];
+    int                           unlisted_loads;
+    int                           resets_seen;
 
     // Instruction orders of the directed cases
-    bit         [3:0] serial_order   [3];
-    bit         [3:0] test_order     [5];
+    bit                     [3:0] serial_order        [3];
+    bit                     [3:0] test_order          [5];
 
     function new(string name, int inputs, int outputs, int chains, int wbr_chains,
                  functional_bits_t safe_inputs, functional_bits_t safe_outputs,
@@ -174,7 +174,8 @@ package wrapper_test_pkg;
       if (expected.wso_known && pins_if.wso !== logic'(expected.wso))
         fail($sformatf("%s: wso is %b, model expects %b", where, pins_if.wso, expected.wso));
       for (int c = 0; c < W; c++)
-        if (expected.wp_so_known[c]) compare_bit({where, ": wp_so"}, c, pins_if.wp_so[c], expected.wp_so[c]);
+      if (expected.wp_so_known[c])
+        compare_bit({where, ": wp_so"}, c, pins_if.wp_so[c], expected.wp_so[c]);
       for (int c = 0; c < CC; c++) begin
         compare_bit({where, ": core_si"}, c, pins_if.core_si[c], expected.core_si[c]);
         compare_bit({where, ": core_ce"}, c, pins_if.core_ce[c], expected.core_ce[c]);
@@ -182,10 +183,11 @@ package wrapper_test_pkg;
       compare_bit({where, ": core_shift"}, 0, pins_if.core_shift, expected.core_shift);
       compare_bit({where, ": core_capture"}, 0, pins_if.core_capture, expected.core_capture);
       for (int i = 0; i < I; i++)
-        if (expected.core_in_known[i]) compare_bit({where, ": core_in"}, i, pins_if.core_in[i], expected.core_in[i]);
+      if (expected.core_in_known[i])
+        compare_bit({where, ": core_in"}, i, pins_if.core_in[i], expected.core_in[i]);
       for (int o = 0; o < OC; o++)
-        if (expected.func_out_known[o])
-          compare_bit({where, ": func_out"}, o, pins_if.func_out[o], expected.func_out[o]);
+      if (expected.func_out_known[o])
+        compare_bit({where, ": func_out"}, o, pins_if.func_out[o], expected.func_out[o]);
     endfunction
 
     // One clock cycle with the pins as set, from a falling edge to the next. The
@@ -229,8 +231,8 @@ package wrapper_test_pkg;
         $write(" wsi %b wso %b wp_shift %b wp_capture %b wp_ce %h wp_si %h wp_so %h", pins.wsi,
                pins_if.wso, pins.wp_shift, pins.wp_capture, pins.wp_ce & channel_mask(W),
                pins.wp_si & channel_mask(W), pins_if.wp_so & channel_mask(W));
-        $display(" func_in %h core_out %h core_in %h func_out %h", pins.func_in & functional_mask(I),
-                 pins.core_out & functional_mask(OC), pins_if.core_in & functional_mask(I),
+        $display(" func_in %h core_out %h core_in %h func_out %h", pins.func_in & functional_mask(I
+                 ), pins.core_out & functional_mask(OC), pins_if.core_in & functional_mask(I),
                  pins_if.func_out & functional_mask(OC));
       end
       @(posedge pins_if.clk);
@@ -285,11 +287,13 @@ package wrapper_test_pkg;
     // At most one WSP strobe, with select_wir as given
     function void random_wsp_strobe(bit select, int quiet_percent);
       pins.select_wir = select;
-      pins.shift_wr = 1'b0;
+      pins.shift_wr   = 1'b0;
       pins.capture_wr = 1'b0;
-      pins.update_wr = 1'b0;
+      pins.update_wr  = 1'b0;
       if (!rng.chance(quiet_percent)) begin
-        case (rng.below(4))
+        case (rng.below(
+            4
+        ))
           0, 1: pins.shift_wr = 1'b1;
           2: pins.capture_wr = 1'b1;
           default: pins.update_wr = 1'b1;
@@ -324,8 +328,8 @@ package wrapper_test_pkg;
         quiet_strobes();
         pins.select_wir = 1'b1;
         pins.capture_wr = step == 0;
-        pins.shift_wr = step >= 1 && step <= WIR_W;
-        pins.update_wr = step == WIR_W + 1;
+        pins.shift_wr   = step >= 1 && step <= WIR_W;
+        pins.update_wr  = step == WIR_W + 1;
         random_wpp_strobes();
         if (pins.shift_wr) pins.wsi = opcode[step-1];
         run_cycle();
@@ -333,12 +337,12 @@ package wrapper_test_pkg;
       end
       in_load = 1'b0;
       if (last_loaded_known && readback !== last_loaded)
-        fail($sformatf("WIR readback 0x%0h, the opcode loaded last was 0x%0h", readback, last_loaded));
+        fail($sformatf("WIR readback 0x%0h, the opcode loaded last was 0x%0h", readback, last_loaded
+             ));
       last_loaded = opcode;
       last_loaded_known = 1'b1;
       if (!(opcode inside {[0 : 7]})) unlisted_loads++;
-      if (model.wir_update != opcode)
-        fail($sformatf("model did not take opcode 0x%0h", opcode));
+      if (model.wir_update != opcode) fail($sformatf("model did not take opcode 0x%0h", opcode));
       quiet_strobes();
     endtask
 
@@ -382,12 +386,12 @@ package wrapper_test_pkg;
       randomize_data();
       quiet_strobes();
       pins.capture_wr = capture;
-      pins.update_wr = update;
+      pins.update_wr  = update;
       run_cycle();
     endtask
 
     function bit capture_expected(int position, bit [3:0] op, bit update_bits[],
-                                            wrapper_inputs_t at_capture);
+                                  wrapper_inputs_t at_capture);
       if (position >= I) return at_capture.core_out[position-I];
       if (is_intest(op)) return update_bits[position];
       return at_capture.func_in[position];
@@ -411,8 +415,12 @@ package wrapper_test_pkg;
       serial_shift(stimulus, again);
       foreach (again[j])
         if (again[j] !== stimulus[j])
-          fail($sformatf("serial shift %0d returned %b, shifted in %b one WBR length before", j,
-                         again[j], stimulus[j]));
+          fail($sformatf(
+               "serial shift %0d returned %b, shifted in %b one WBR length before",
+               j,
+               again[j],
+               stimulus[j]
+               ));
 
       // Update and check the paths that hold the update stage
       wsp_strobe(1'b0, 1'b1);
@@ -422,14 +430,17 @@ package wrapper_test_pkg;
         for (int i = 0; i < I; i++) begin
           logic want;
           want = is_intest(op) ? stimulus[i] : (is_extest(op) ? safe_inputs[i] : pins.func_in[i]);
-          if (seen_core_in[i] !== want) fail($sformatf("core_in[%0d] is %b after update, expected %b", i,
-                                                  seen_core_in[i], want));
+          if (seen_core_in[i] !== want)
+            fail($sformatf("core_in[%0d] is %b after update, expected %b", i, seen_core_in[i], want
+                 ));
         end
         for (int o = 0; o < O; o++) begin
           logic want;
-          want = is_extest(op) ? stimulus[I+o] : (is_intest(op) ? safe_outputs[o] : pins.core_out[o]);
-          if (seen_func_out[o] !== want) fail($sformatf("func_out[%0d] is %b after update, expected %b", o,
-                                                   seen_func_out[o], want));
+          want = is_extest(op) ?
+              stimulus[I+o] : (is_intest(op) ? safe_outputs[o] : pins.core_out[o]);
+          if (seen_func_out[o] !== want)
+            fail($sformatf(
+                 "func_out[%0d] is %b after update, expected %b", o, seen_func_out[o], want));
         end
       end
 
@@ -454,7 +465,7 @@ package wrapper_test_pkg;
     // length; returns the bits that left each chain
     task parallel_shift(input bit in_bits[][], output bit out_bits[][]);
       int longest;
-      longest = model.longest_chain();
+      longest  = model.longest_chain();
       out_bits = new[M];
       foreach (out_bits[c]) out_bits[c] = new[longest];
       for (int j = 0; j < longest; j++) begin
@@ -483,7 +494,7 @@ package wrapper_test_pkg;
       wrapper_inputs_t at_capture;
       int longest;
 
-      longest = model.longest_chain();
+      longest  = model.longest_chain();
       stimulus = new[M];
       foreach (stimulus[c]) begin
         stimulus[c] = new[longest];
@@ -503,8 +514,8 @@ package wrapper_test_pkg;
           bit want;
           want = (j < chain_cells) ? stimulus[c][longest-chain_cells+j] : stimulus[c][j-chain_cells];
           if (again[c][j] !== want)
-            fail($sformatf("WBR chain %0d shift %0d returned %b, expected %b", c, j, again[c][j],
-                           want));
+            fail($sformatf(
+                 "WBR chain %0d shift %0d returned %b, expected %b", c, j, again[c][j], want));
         end
       end
 
@@ -516,14 +527,16 @@ package wrapper_test_pkg;
         for (int i = 0; i < I; i++) begin
           logic want;
           want = is_intest(op) ? cells[i] : safe_inputs[i];
-          if (seen_core_in[i] !== want) fail($sformatf("core_in[%0d] is %b after update, expected %b", i,
-                                                  seen_core_in[i], want));
+          if (seen_core_in[i] !== want)
+            fail($sformatf("core_in[%0d] is %b after update, expected %b", i, seen_core_in[i], want
+                 ));
         end
         for (int o = 0; o < O; o++) begin
           logic want;
           want = is_extest(op) ? cells[I+o] : safe_outputs[o];
-          if (seen_func_out[o] !== want) fail($sformatf("func_out[%0d] is %b after update, expected %b", o,
-                                                   seen_func_out[o], want));
+          if (seen_func_out[o] !== want)
+            fail($sformatf(
+                 "func_out[%0d] is %b after update, expected %b", o, seen_func_out[o], want));
         end
       end
 
@@ -540,8 +553,9 @@ package wrapper_test_pkg;
           bit want;
           want = capture_expected(first + k, op, cells, at_capture);
           if (response[c][k] !== want)
-            fail($sformatf("cell %0d (chain %0d) captured %b, expected %b", first + k, c,
-                           response[c][k], want));
+            fail($sformatf(
+                 "cell %0d (chain %0d) captured %b, expected %b", first + k, c, response[c][k], want
+                 ));
         end
       end
 
@@ -566,14 +580,30 @@ package wrapper_test_pkg;
         for (int i = 0; i < I; i++) begin
           logic want;
           want = (op == OP_WS_CLAMP) ? update_bits[i] : safe_inputs[i];
-          if (seen_core_in[i] !== want) fail($sformatf("core_in[%0d] is %b under %s, expected %b", i,
-                                                  seen_core_in[i], opcode_name(op), want));
+          if (seen_core_in[i] !== want)
+            fail($sformatf(
+                 "core_in[%0d] is %b under %s, expected %b",
+                 i,
+                 seen_core_in[i],
+                 opcode_name(
+                     op
+                 ),
+                 want
+                 ));
         end
         for (int o = 0; o < O; o++) begin
           logic want;
           want = (op == OP_WS_CLAMP) ? update_bits[I+o] : safe_outputs[o];
-          if (seen_func_out[o] !== want) fail($sformatf("func_out[%0d] is %b under %s, expected %b", o,
-                                                   seen_func_out[o], opcode_name(op), want));
+          if (seen_func_out[o] !== want)
+            fail($sformatf(
+                 "func_out[%0d] is %b under %s, expected %b",
+                 o,
+                 seen_func_out[o],
+                 opcode_name(
+                     op
+                 ),
+                 want
+                 ));
         end
       end
     endtask
@@ -723,7 +753,7 @@ package wrapper_test_pkg;
           quiet_strobes();
           pins.select_wir = 1'b1;
           pins.capture_wr = k == 0;
-          pins.shift_wr = k >= 1 && k <= WIR_W;
+          pins.shift_wr   = k >= 1 && k <= WIR_W;
           run_cycle();
         end
         reset_wrapper(1);
@@ -750,7 +780,7 @@ package wrapper_test_pkg;
             randomize_data();
             random_wsp_strobe(1'b0, 50);
             random_wpp_strobes();
-            upset_copy = copy;
+            upset_copy  = copy;
             upset_value = 4'(value);
             run_cycle();
 
@@ -784,14 +814,18 @@ package wrapper_test_pkg;
           load_wir(opcode);
         end else if (choice < 16) begin
           // Any strobe with the WIR selected, not only the host's load sequence
-          repeat (1 + rng.below(6)) begin
+          repeat (1 + rng.below(
+              6
+          )) begin
             randomize_data();
             random_wsp_strobe(1'b1, 20);
             random_wpp_strobes();
             run_cycle();
           end
         end else if (choice < 55) begin
-          repeat (1 + rng.below(2 * L)) begin
+          repeat (1 + rng.below(
+              2 * L
+          )) begin
             randomize_data();
             random_wsp_strobe(1'b0, 20);
             pins.wp_shift = 1'b0;
@@ -800,7 +834,9 @@ package wrapper_test_pkg;
             run_cycle();
           end
         end else if (choice < 92) begin
-          repeat (1 + rng.below(2 * model.longest_chain() + 2)) begin
+          repeat (1 + rng.below(
+              2 * model.longest_chain() + 2
+          )) begin
             randomize_data();
             random_wsp_strobe(1'b0, 70);
             random_wpp_strobes();
@@ -813,7 +849,7 @@ package wrapper_test_pkg;
           randomize_data();
           random_wsp_strobe(1'b0, 30);
           random_wpp_strobes();
-          upset_copy = 1 + rng.below(3);
+          upset_copy  = 1 + rng.below(3);
           upset_value = 4'(rng.below(OPCODES));
           run_cycle();
           quiet_cycles(1);
@@ -834,7 +870,8 @@ package wrapper_test_pkg;
           if (shifts_under[op] == 0) fail($sformatf("no WBR shift under %s", opcode_name(4'(op))));
           if (captures_under[op] == 0)
             fail($sformatf("no WBR capture under %s", opcode_name(4'(op))));
-          if (updates_under[op] == 0) fail($sformatf("no WBR update under %s", opcode_name(4'(op))));
+          if (updates_under[op] == 0)
+            fail($sformatf("no WBR update under %s", opcode_name(4'(op))));
         end
       end
       if (unlisted_loads == 0) fail("no unlisted opcode loaded");
@@ -847,8 +884,9 @@ package wrapper_test_pkg;
 
     // Every case, with the random case once per seed
     task run(int seeds[$], int random_cycles);
-      $display("wrapper_%s: I = %0d, O = %0d, chains = %0d, M = %0d, WBR chains of %0d to %0d cells",
-               name, I, O, C, M, model.chain_length[M-1], model.chain_length[0]);
+      $display(
+          "wrapper_%s: I = %0d, O = %0d, chains = %0d, M = %0d, WBR chains of %0d to %0d cells",
+          name, I, O, C, M, model.chain_length[M-1], model.chain_length[0]);
       // Power-on: the fabric's reset net is low before the first edge
       #0.5;
       pins.wrstn = 1'b0;
