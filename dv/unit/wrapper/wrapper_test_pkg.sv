@@ -274,13 +274,13 @@ package wrapper_test_pkg;
       pins.wp_ce = '0;
     endfunction
 
-    // Random WPP strobes, with no WBR shift in the same cycle as a WSP capture or
-    // a WIR access, whose outcome the specification leaves open
+    // Random WPP strobes, with no WBR shift in the same cycle as a WBR capture,
+    // whose outcome the specification leaves open
     function void random_wpp_strobes();
       pins.wp_shift = rng.chance(50);
       pins.wp_capture = rng.chance(30);
       pins.wp_ce = rng.chance(40) ? '1 : rng.channel_bits();
-      if (is_parallel(model.instruction()) && (pins.select_wir || pins.capture_wr))
+      if (is_parallel(model.instruction()) && pins.capture_wr && !pins.select_wir)
         pins.wp_shift = 1'b0;
     endfunction
 
