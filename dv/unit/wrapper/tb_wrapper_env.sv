@@ -37,7 +37,7 @@ module tb_wrapper_env
   wrapper_pins_if pins_if (.clk(clk));
 
   // Wrapper under test on the low bits of the pins
-  logic [ W-1:0] wp_so;
+  logic [W-1:0] wp_so;
   logic [CC-1:0] core_si;
   logic [CC-1:0] core_ce;
   logic [INPUTS-1:0] core_in;
@@ -78,6 +78,37 @@ module tb_wrapper_env
   assign pins_if.core_in = 128'(core_in);
   assign pins_if.func_out = 128'(func_out);
 
+  // Upset one WIR copy just after the falling edge that the test asks for,
+  // and check that the next rising edge has voted it back
+  initial begin
+    pins_if.upset_errors = 0;
+    forever begin
+      @(negedge clk);
+      #0.1;
+      if (pins_if.upset_copy != 0) begin
+        case (pins_if.upset_copy)
+          1: force u_wrapper.u_wir.u_update.copy_a = pins_if.upset_value;
+          2: force u_wrapper.u_wir.u_update.copy_b = pins_if.upset_value;
+          default: force u_wrapper.u_wir.u_update.copy_c = pins_if.upset_value;
+        endcase
+        #0.3;
+        case (pins_if.upset_copy)
+          1: release u_wrapper.u_wir.u_update.copy_a;
+          2: release u_wrapper.u_wir.u_update.copy_b;
+          default: release u_wrapper.u_wir.u_update.copy_c;
+        endcase
+        @(posedge clk);
+        #0.5;
+        if (u_wrapper.u_wir.u_update.copy_a != u_wrapper.u_wir.u_update.copy_b ||
+            u_wrapper.u_wir.u_update.copy_b != u_wrapper.u_wir.u_update.copy_c) begin
+          $display("ERROR wrapper_%s: WIR copy %0d still differs after the edge", NAME,
+                   pins_if.upset_copy);
+          pins_if.upset_errors++;
+        end
+      end
+    end
+  end
+
   wrapper_test test;
 
   // Read the seed list, run every case, then report
@@ -93,22 +124,30 @@ module tb_wrapper_env
     if (!$value$plusargs("seeds=%s", seed_list)) seed_list = "1";
     if (!$value$plusargs("random_cycles=%d", random_cycles)) random_cycles = 4000;
     value = 0;
-    any = 1'b0;
+    any   = 1'b0;
     for (int k = 0; k <= seed_list.len(); k++) begin
       if (k < seed_list.len() && seed_list[k] inside {["0" : "9"]}) begin
         value = value * 10 + int'(seed_list[k]) - int'("0");
-        any = 1'b1;
+        any   = 1'b1;
       end else if (any) begin
         seeds.push_back(value);
         value = 0;
-        any = 1'b0;
+        any   = 1'b0;
       end
     end
-    test = new(NAME, INPUTS, OUTPUTS, CHAINS, WBR_CHAINS, functional_bits_t'(SAFE_INPUTS),
-               functional_bits_t'(SAFE_OUTPUTS), pins_if);
+    test = new(
+        NAME,
+        INPUTS,
+        OUTPUTS,
+        CHAINS,
+        WBR_CHAINS,
+        functional_bits_t'(SAFE_INPUTS),
+        functional_bits_t'(SAFE_OUTPUTS),
+        pins_if
+    );
     test.run(seeds, random_cycles);
     errors = test.errors;
-    done = 1'b1;
+    done   = 1'b1;
   end
 
 endmodule
