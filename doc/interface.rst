@@ -1614,7 +1614,8 @@ edge. Every WSP output except ``wrstn`` is a host register. ``wrstn[k]`` is
 the host's own synchronized reset net, with no flop of its own, so it is low
 exactly while the ``clk`` logic is in reset, and a reset of the fabric returns
 every wrapper to WS_BYPASS. At most one of ``shift_wr``, ``capture_wr`` and
-``update_wr`` is high in a cycle. ``wsi`` holds its value between shifts and
+``update_wr`` is high in a cycle, and ``scan_shift`` is never high together
+with ``capture_wr`` or ``update_wr``. ``wsi`` holds its value between shifts and
 is zero after reset. A core without a wrapper needs ``wso[k]`` tied low.
 
 WIR load
@@ -1830,7 +1831,7 @@ WIR, WBY and WSO
 The WIR has a shift stage and an update stage. The update stage is a voted
 register of three copies that corrects an upset in one copy at the next
 edge, so a single upset never changes the instruction. ``wrstn`` low sets
-the update stage to WS_BYPASS and the shift stage to zero. With
+the update stage to WS_BYPASS, the shift stage to zero and WBY to zero. With
 ``select_wir`` high, at the end of a cycle:
 
 * ``capture_wr`` copies the update stage into the shift stage,
