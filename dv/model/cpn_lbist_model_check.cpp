@@ -5,6 +5,8 @@
 #include <cstdlib>
 #include <functional>
 #include <iostream>
+#include <map>
+#include <optional>
 #include <random>
 #include <sstream>
 #include <string>
@@ -104,6 +106,601 @@ void command_run(std::istream& in) {
       cpn::lbist_run_core(core, node, spec.channels, spec.patterns, spec.seed, spec.misr_mask, &windows);
   std::printf("run %08x %d %" PRIu64 " %08x %" PRIu64 "\n", signature, windows,
               sequence.total_cycles(), sequence.prpg(), sequence.shifts());
+}
+
+// wrun: a run on a wrapped core under an instruction, with held inputs and the WBR
+void command_wrun(std::istream& in) {
+  RunSpec spec = read_spec(in);
+  std::string inputs, wbr, preload;
+  int instruction = 0;
+  in >> instruction >> inputs >> wbr >> preload;
+  CoreModel core = make_core(spec);
+  const int internal = spec.channels - cpn::WRAP_WBR_CHAINS;
+  for (uint32_t word : hex_list(preload)) core.shift(word, low_mask(internal));
+  cpn::LbistWrap wrap;
+  wrap.wrapped = true;
+  wrap.instruction = instruction;
+  wrap.internal_chains = internal;
+  wrap.core_in = hex(inputs);
+  const uint32_t cells = hex(wbr);
+  for (int i = 0; i < cpn::WRAP_CELLS; ++i) wrap.wbr.push_back((cells >> i) & 1);
+  const uint32_t signature = cpn::lbist_run_core(core, spec.config(), spec.channels, spec.patterns, spec.seed,
+                                                 spec.misr_mask, nullptr, &wrap);
+  uint32_t after = 0;
+  for (int i = 0; i < cpn::WRAP_CELLS; ++i) after |= static_cast<uint32_t>(wrap.wbr[i]) << i;
+  std::printf("wrun %08x %04x\n", signature, after);
+}
+
+// wseq: CONFIGs on a bench of wrapped nodes, with forced WIRs, sticky clears and resets.
+// Prints for each step whether it was applied, whether an instruction changed, every
+// node's loaded instruction and the wrapper-error flags.
+void command_wseq(std::istream& in) {
+  int nodes = 4;
+  std::string mask, step;
+  in >> nodes >> mask;
+  cpn::ScanBench bench(nodes, 32, 8, 8, [](const std::string&) {});
+  bench.set_wrapped(hex(mask));
+  std::string line = "wseq";
+  while (in >> step) {
+    std::vector<std::string> fields = split(step, ':');
+    bool applied = true;
+    if (fields.at(0) == "c") {
+      std::vector<uint32_t> words;
+      for (const std::string& word : split(fields.at(1), ',')) words.push_back(hex(word));
+      applied = bench.accept_config(words);
+    } else if (fields.at(0) == "f") {
+      bench.set_wrapper_wir(std::stoi(fields.at(1)), std::stoi(fields.at(2)));
+    } else if (fields.at(0) == "x") {
+      bench.clear_sticky();
+    } else if (fields.at(0) == "r") {
+      bench.reset();
+    }
+    char item[64];
+    std::snprintf(item, sizeof item, " %c:%d:", applied ? 'A' : 'R',
+                  applied && fields.at(0) == "c" && bench.config_changed_instruction() ? 1 : 0);
+    line += item;
+    for (int k = 0; k < nodes; ++k) line += "0123456789abcdef"[bench.loaded_instruction(k) & 0xF];
+    std::snprintf(item, sizeof item, ":%" PRIx64, bench.wrapper_error());
+    line += item;
+  }
+  std::printf("%s\n", line.c_str());
+}
+
+// ---------------------------------------------------------------------------
+// Wrapped hosts at the pins
+// ---------------------------------------------------------------------------
+
+// The testbench wrapper at the pins, written from the tables of Core wrapper
+struct PinWrapper {
+  int wir = 0, wir_shift = 0;
+  int wby = 0;
+  uint8_t s[cpn::WRAP_CELLS] = {};
+  uint8_t u[cpn::WRAP_CELLS] = {};
+  int internal = 6;
+
+  void reset() {
+    wir = 0;
+    wir_shift = 0;
+    for (int i = 0; i < cpn::WRAP_CELLS; ++i)
+      u[i] = i < 8 ? (0x5A >> i) & 1 : (0x13 >> (i - 8)) & 1;
+  }
+  int op() const { return wir <= 7 ? wir : 0; }
+  bool serial() const { return op() >= 1 && op() <= 3; }
+  bool parallel() const { return op() == 6 || op() == 7; }
+  bool test() const { return serial() || parallel(); }
+  uint32_t u_in() const {
+    uint32_t v = 0;
+    for (int i = 0; i < 8; ++i) v |= static_cast<uint32_t>(u[i]) << i;
+    return v;
+  }
+  uint32_t u_out() const {
+    uint32_t v = 0;
+    for (int o = 0; o < 5; ++o) v |= static_cast<uint32_t>(u[8 + o]) << o;
+    return v;
+  }
+  uint32_t core_in(uint32_t func_in) const {
+    switch (op()) {
+      case 0: case 1: return func_in & 0xFF;
+      case 2: case 5: case 6: return 0x5A;
+      default: return u_in();
+    }
+  }
+  uint32_t func_out(uint32_t core_out) const {
+    switch (op()) {
+      case 0: case 1: return core_out & 0x1F;
+      case 2: case 4: case 6: return u_out();
+      default: return 0x13;
+    }
+  }
+  bool core_shift(bool wp_shift) const { return (op() == 0 || op() == 4 || op() == 5 || op() == 7) && wp_shift; }
+  bool core_capture(bool wp_capture) const { return (op() == 0 || op() == 3 || op() == 4 || op() == 5 || op() == 7) && wp_capture; }
+  // Chain 0 holds cells 0 to 6, chain 1 cells 7 to 12
+  uint32_t wbr_so() const { return parallel() ? (static_cast<uint32_t>(s[0]) << internal) | (static_cast<uint32_t>(s[7]) << (internal + 1)) : 0; }
+  bool wso(bool select_wir) const { return select_wir ? wir_shift & 1 : serial() ? s[0] : wby; }
+
+  void edge(bool wsi, bool select_wir, bool shift_wr, bool capture_wr, bool update_wr, uint32_t wp_si,
+            bool wp_shift, uint32_t wp_ce, uint32_t func_in, uint32_t core_out) {
+    if (select_wir) {
+      if (capture_wr) wir_shift = wir;
+      if (shift_wr) wir_shift = (wir_shift >> 1) | (wsi ? 8 : 0);
+      if (update_wr) wir = wir_shift;
+      return;
+    }
+    if (!serial()) {
+      if (shift_wr) wby = wsi;
+      if (capture_wr) wby = 0;
+    }
+    if (serial() && shift_wr) {
+      for (int i = 0; i + 1 < cpn::WRAP_CELLS; ++i) s[i] = s[i + 1];
+      s[cpn::WRAP_CELLS - 1] = wsi;
+    }
+    if (parallel() && wp_shift) {
+      const int bounds[2][2] = {{0, 7}, {7, 13}};
+      for (int c = 0; c < 2; ++c) {
+        if (!((wp_ce >> (internal + c)) & 1)) continue;
+        for (int i = bounds[c][0]; i + 1 < bounds[c][1]; ++i) s[i] = s[i + 1];
+        s[bounds[c][1] - 1] = (wp_si >> (internal + c)) & 1;
+      }
+    }
+    if (test() && capture_wr) {
+      const bool extest = op() == 1 || op() == 2 || op() == 6;
+      for (int i = 0; i < 8; ++i) s[i] = extest ? (func_in >> i) & 1 : u[i];
+      for (int o = 0; o < 5; ++o) s[8 + o] = (core_out >> o) & 1;
+    }
+    if (test() && update_wr)
+      for (int i = 0; i < cpn::WRAP_CELLS; ++i) u[i] = s[i];
+  }
+};
+
+struct HostDrive {
+  bool set = false;
+  bool wsi = false, select_wir = false, shift_wr = false, capture_wr = false, update_wr = false;
+  uint32_t scan_in = 0;
+  bool shift = false, capture = false;
+  bool scan_in_low = false;  // a serial shift: scan_in goes low
+  uint32_t ce = 0;
+};
+
+// Root and hosts that keep the specification's timing, cycle by cycle, around testbench
+// wrappers at the pins, with the model checking every pin. mode 1 sets interconnect faults
+// in the model only, 2 on both sides, 3 sends host 0's update_wr a cycle late, 4 the
+// last node's WIR load a cycle late and 5 resumes the root four cycles early after an
+// instruction change.
+struct Flow {
+  int nodes;
+  uint64_t mask;
+  int mode;
+  int channels = 8, internal = 6, frame_bits = 128;
+  std::vector<std::string> reports;
+  cpn::ScanBench bench;
+  cpn::PatternGen gen;
+  std::mt19937_64 rng;
+  std::vector<std::map<uint64_t, HostDrive>> drive;
+  std::vector<cpn::InterconnectFault> faults;
+  std::vector<int> order;
+  uint64_t root = 10;
+  uint64_t last_config_end = 0;
+  uint64_t now = 0;  // next cycle to run
+  std::vector<HostDrive> held;
+  uint32_t driver = 0;
+  bool toggle = false;  // the driver inverts every cycle
+
+  Flow(int nodes_, uint64_t mask_, int seed, int mode_)
+      : nodes(nodes_),
+        mask(mask_),
+        mode(mode_),
+        bench(nodes_, 32, 8, 8, [this](const std::string& m) { reports.push_back(m); }),
+        gen(nodes_, 8, static_cast<uint64_t>(seed) * 7 + 1),
+        rng(static_cast<uint64_t>(seed)),
+        drive(nodes_) {
+    bench.set_wrapped(mask);
+    gen.set_wrapped(mask);
+    for (int k = 0; k < nodes; ++k)
+      for (int c = 0; c < internal; ++c) {
+        const int length = 3 + static_cast<int>(rng() % 6);
+        bench.set_chain_length(k, c, length);
+        gen.core(k).set_chain_length(c, length);
+      }
+    for (int k = 0; k < nodes; ++k)
+      if ((mask >> k) & 1) order.push_back(k);
+    if ((mode == 1 || mode == 2) && order.size() >= 3) {
+      cpn::InterconnectFault stuck;
+      stuck.kind = cpn::InterconnectFault::STUCK_1;
+      stuck.node = order[0];
+      stuck.bit = 1;
+      cpn::InterconnectFault bridge;
+      bridge.kind = cpn::InterconnectFault::BRIDGE;
+      bridge.node = order[1];
+      bridge.bit = 0;
+      bridge.other_node = order.back();
+      bridge.other_bit = 2;
+      faults = {stuck, bridge};
+      bench.set_interconnect_faults(faults);
+    }
+  }
+
+  // Instruction of each active node; every other node inactive at WS_BYPASS
+  void send_config(const std::map<int, int>& instructions, int capture) {
+    std::vector<std::pair<int, NodeConfig>> records;
+    int offset = 0;
+    for (const auto& [k, instruction] : instructions) {
+      NodeConfig record;
+      record.active = true;
+      record.instruction = instruction;
+      const bool serial = cpn::wir_serial(instruction);
+      record.channels = serial ? 1 : cpn::wir_parallel(instruction) || nodes <= 4 ? channels : 4;
+      record.length = serial ? cpn::WRAP_CELLS : 9;
+      record.capture = capture;
+      record.capture_ce_mask = 0xFF;
+      record.compare = true;
+      record.slot_offset = offset;
+      offset += record.slot_bits();
+      records.push_back({k, record});
+    }
+    const int frames = nodes > 4 ? nodes : 16;
+    std::vector<uint32_t> payload = cpn::config_payload(frames, frame_bits, true, records);
+    std::vector<int> before(nodes), after(nodes, 0);
+    for (int k = 0; k < nodes; ++k) before[k] = bench.loaded_instruction(k);
+    for (const auto& [k, instruction] : instructions) after[k] = instruction;
+    if (!bench.accept_config(payload)) {
+      reports.push_back("config refused: " + bench.config_refusal());
+      return;
+    }
+    cpn::NetConfig next;
+    next.frames = frames;
+    next.frame_bits = frame_bits;
+    next.node.assign(nodes, NodeConfig());
+    for (const auto& [k, record] : records) next.node[k] = record;
+    gen.set_config(next);
+    root += payload.size();  // the records go down the chain
+    const uint64_t end = root;
+    bool changed = false;
+    for (int k = 0; k < nodes; ++k) {
+      if (after[k] == before[k]) continue;
+      changed = true;
+      const uint64_t late = mode == 4 && k == nodes - 1 ? 1 : 0;
+      for (int step = 0; step < cpn::WIR_LOAD_LENGTH; ++step) {
+        HostDrive& d = drive[k][end + k + 3 + step + late];
+        d.set = true;
+        d.select_wir = true;
+        d.capture_wr = step == 0;
+        d.shift_wr = step >= 1 && step <= 4;
+        d.update_wr = step == 5;
+        d.wsi = d.shift_wr && ((after[k] >> (step - 1)) & 1);
+      }
+    }
+    root = end + (changed ? (mode == 5 ? 5 : 9) : 1);
+    last_config_end = end;
+  }
+
+  void send_pattern() {
+    const cpn::NetConfig& config = bench.config();
+    const int frames = config.frames;
+    const std::vector<uint32_t> words = gen.pattern();
+    bench.accept_stream(words);
+    bool test = false;
+    int max_capture = 0;
+    for (int k = 0; k < nodes; ++k) {
+      const NodeConfig& node = config.node[k];
+      if (!node.active) continue;
+      test = test || cpn::wir_test(node.instruction);
+      max_capture = std::max(max_capture, node.capture);
+      const bool serial = cpn::wir_serial(node.instruction);
+      for (int f = frames - node.length; f < frames; ++f) {
+        // The host shifts when the word that completes its slot has reached it
+        const uint64_t first_bit = static_cast<uint64_t>(f) * frame_bits + node.slot_offset;
+        const uint64_t last_word = (first_bit + node.slot_bits() - 1) / 32;
+        HostDrive& d = drive[k][root + last_word + k + 3];
+        d.set = true;
+        uint32_t bits = 0;
+        for (int c = 0; c < node.channels; ++c)
+          bits |= ((words[(first_bit + c) / 32] >> ((first_bit + c) % 32)) & 1) << c;
+        if (serial) {
+          d.shift_wr = true;
+          d.wsi = bits & 1;
+          d.scan_in_low = true;
+        } else {
+          d.shift = true;
+          d.scan_in = bits;
+          d.ce = low_mask(node.channels);
+        }
+      }
+    }
+    const uint64_t marker = root + words.size();
+    for (int k = 0; k < nodes; ++k) {
+      const NodeConfig& node = config.node[k];
+      if (!node.active) continue;
+      if (cpn::wir_test(node.instruction)) {
+        HostDrive& update = drive[k][marker + nodes + 2 + (mode == 3 && k == 0 ? 1 : 0)];
+        update.set = true;
+        update.update_wr = true;
+        for (int i = 0; i < node.capture - 1; ++i) {
+          HostDrive& d = drive[k][marker + nodes + 3 + i];
+          d.set = true;
+          d.capture_wr = i == 0;
+          d.capture = true;
+          d.ce = node.capture_ce_mask;
+        }
+      } else {
+        for (int i = 0; i < node.capture; ++i) {
+          HostDrive& d = drive[k][marker + k + 3 + i];
+          d.set = true;
+          d.capture = true;
+          d.ce = node.capture_ce_mask;
+        }
+      }
+    }
+    root = marker + max_capture + cpn::CAPTURE_MARGIN + (test ? nodes - 1 : 0) + 1;
+  }
+
+  // A logic BIST run of the hosts given; returns false if the model refused it
+  bool send_lbist(const std::vector<cpn::LbistRecord>& records, int patterns) {
+    cpn::ScanBench::LbistVerdict verdict = bench.accept_lbist(cpn::lbist_payload(patterns, records), root);
+    if (verdict.refused) return false;
+    const cpn::NetConfig& config = bench.config();
+    uint64_t last = root;
+    for (const cpn::LbistRecord& record : records) {
+      const int k = record.host;
+      LbistSequence sequence(config.node[k], channels, patterns, record.seed, record.misr_mask);
+      uint64_t cycle = root + k + cpn::LBIST_START_DELAY;
+      uint32_t held = 0;
+      while (sequence.kind() != LbistSequence::DONE) {
+        HostDrive& d = drive[k][cycle];
+        d.set = true;
+        d.shift = sequence.kind() == LbistSequence::SHIFT;
+        d.capture = sequence.kind() == LbistSequence::CAPTURE;
+        d.scan_in = d.shift ? sequence.scan_in() : held;
+        d.ce = sequence.ce();
+        if (d.shift) held = d.scan_in;
+        sequence.step(0);
+        ++cycle;
+      }
+      last = std::max(last, cycle);
+    }
+    root = last + 1;
+    return true;
+  }
+
+  // Every cycle up to the end of what was sent: hosts hold wsi and scan_in between shifts
+  void run(std::vector<PinWrapper>& wrappers) { run_until(wrappers, root + nodes + 40); }
+
+  void run_until(std::vector<PinWrapper>& wrappers, uint64_t end) {
+    held.resize(nodes);
+    for (uint64_t cycle = now; cycle < end; ++cycle) {
+      if (toggle) driver ^= 0x1F;
+      bench.set_driver(driver);
+      std::vector<HostDrive> now(nodes);
+      for (int k = 0; k < nodes; ++k) {
+        auto it = drive[k].find(cycle);
+        HostDrive d = it == drive[k].end() ? HostDrive() : it->second;
+        if (!d.shift_wr) d.wsi = held[k].wsi;
+        if (!d.shift && !d.scan_in_low) d.scan_in = held[k].scan_in;
+        held[k].wsi = d.wsi;
+        held[k].scan_in = d.scan_in;
+        now[k] = d;
+      }
+
+      // Interconnect before the edge
+      std::vector<uint32_t> out(nodes, 0), func_in(nodes, 0);
+      const std::vector<cpn::InterconnectFault> pin_faults =
+          mode == 2 ? faults : std::vector<cpn::InterconnectFault>();
+      for (int pass = 0; pass < nodes + 2; ++pass) {
+        for (int k : order) {
+          const uint32_t core_in = wrappers[k].core_in(func_in[k]);
+          out[k] = wrappers[k].func_out(cpn::wrap_core_out(core_in, bench.core_state(k)));
+        }
+        func_in = cpn::interconnect_inputs(mask, out, driver, pin_faults);
+      }
+      for (int k = 0; k < nodes; ++k) {
+        const HostDrive& d = now[k];
+        PinWrapper& w = wrappers[k];
+        const bool wrapped = (mask >> k) & 1;
+        bench.wsp_pins(k, d.wsi, d.select_wir, d.shift_wr, d.capture_wr, d.update_wr,
+                       wrapped && w.wso(d.select_wir), cycle);
+        if (!wrapped) {
+          bench.pins(k, d.scan_in, d.shift, d.capture, d.ce, cycle);
+          continue;
+        }
+        const uint32_t core_in = w.core_in(func_in[k]);
+        const uint32_t core_out = cpn::wrap_core_out(core_in, bench.core_state(k));
+        const bool core_shift = w.core_shift(d.shift);
+        const bool core_capture = w.core_capture(d.capture);
+        const uint32_t core_ce = (core_shift || core_capture) ? d.ce & low_mask(internal) : 0;
+        bench.core_pins(k, d.scan_in & low_mask(internal), core_shift, core_capture, core_ce, cycle);
+        bench.core_io(k, core_in, cycle);
+        bench.func_pins(k, func_in[k], w.func_out(core_out), cycle);
+        bench.pins(k, d.scan_in, d.shift, d.capture, d.ce, cycle);
+        w.edge(d.wsi, d.select_wir, d.shift_wr, d.capture_wr, d.update_wr, d.scan_in, d.shift, d.ce, func_in[k],
+               core_out);
+      }
+    }
+    now = end;
+    root = std::max(root, end);
+  }
+
+  // rst_n in the cycle reached: the network and every wrapper reset, what was sent is lost,
+  // and the root is free in the next cycle
+  void reset(std::vector<PinWrapper>& wrappers) {
+    for (auto& schedule : drive) schedule.erase(schedule.lower_bound(now), schedule.end());
+    for (PinWrapper& w : wrappers) w.reset();
+    held.assign(nodes, HostDrive());
+    bench.reset();
+    cpn::NetConfig reset_config;
+    reset_config.frame_bits = 32;
+    reset_config.node.assign(nodes, NodeConfig());
+    gen.set_config(reset_config);
+    gen.sync(bench);
+    root = now;
+  }
+
+  // Pin wrappers and cores that differ from the model's, or from its mirror of the pins, at
+  // the end
+  int differ(const std::vector<PinWrapper>& wrappers) const {
+    int count = 0;
+    for (int k : order) {
+      const cpn::WrapperState& model = bench.wrapper(k);
+      const cpn::WrapperState& mirror = bench.pin_wrapper(k);
+      for (int i = 0; i < cpn::WRAP_CELLS; ++i)
+        count += (model.shift[i] != wrappers[k].s[i]) + (model.update[i] != wrappers[k].u[i]) +
+                 (mirror.shift[i] != wrappers[k].s[i]) + (mirror.update[i] != wrappers[k].u[i]);
+      count += model.wir != wrappers[k].wir;
+      for (int c = 0; c < internal; ++c) count += bench.model_core(k).chain(c) != bench.pin_core(k).chain(c);
+    }
+    return count;
+  }
+
+  std::string summary(const std::vector<PinWrapper>& wrappers) const {
+    // Idle here means every shift, window and run seen; failure logs and results have no
+    // egress port to go to
+    const bool idle = bench.pending_text().find("pending") == std::string::npos &&
+                      bench.lbist_state() != cpn::ScanBench::LbistState::RUNNING;
+    char item[200];
+    std::snprintf(item, sizeof item,
+                  " reports %zu idle %d loads %" PRIu64 " serial %" PRIu64 " updates %" PRIu64
+                  " differ %d failing %zu",
+                  reports.size(), idle ? 1 : 0, bench.wir_loads_seen(), bench.serial_shifts_seen(),
+                  bench.updates_seen(), differ(wrappers), bench.failing_shift_list().size());
+    std::string text = item;
+    for (size_t r = 0; r < reports.size() && r < 5; ++r) text += " | " + reports[r];
+    return text;
+  }
+
+  std::vector<PinWrapper> wrappers() const {
+    std::vector<PinWrapper> list(nodes);
+    for (PinWrapper& w : list) {
+      w.internal = internal;
+      w.reset();
+    }
+    return list;
+  }
+};
+
+// wflow: CONFIGs and patterns under every class of instruction, mixed wrapped and bare
+// hosts; with 64 nodes the wrapped ones and node 3
+void command_wflow(std::istream& in) {
+  int nodes = 4, seed = 1, mode = 0;
+  std::string mask_text;
+  in >> nodes >> mask_text >> seed >> mode;
+  Flow flow(nodes, std::stoull(mask_text, nullptr, 16), seed, mode);
+  std::vector<PinWrapper> wrappers = flow.wrappers();
+  auto pick = [&](int wrapped_instruction, int other) {
+    std::map<int, int> chosen;
+    for (int k = 0; k < std::min(nodes, 4); ++k) chosen[k] = (flow.mask >> k) & 1 ? wrapped_instruction : other;
+    for (int k : flow.order) chosen[k] = wrapped_instruction;
+    return chosen;
+  };
+  if (nodes == 4) {
+    flow.send_config({{0, cpn::WP_INTEST}, {1, cpn::WS_EXTEST}, {2, cpn::WS_BYPASS}, {3, cpn::WS_INTEST}}, 3);
+    flow.send_pattern();
+    flow.send_pattern();
+
+    // rst_n in the middle of a pattern under test instructions, then the same again at once
+    const uint64_t start = flow.root;
+    flow.send_pattern();
+    flow.run_until(wrappers, start + (flow.root - start) / 2);
+    flow.reset(wrappers);
+    flow.send_config({{0, cpn::WP_INTEST}, {1, cpn::WS_EXTEST}, {2, cpn::WS_BYPASS}, {3, cpn::WS_INTEST}}, 3);
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WP_EXTEST}, {1, cpn::WS_CLAMP}, {2, cpn::WS_BYPASS}, {3, cpn::WP_INTEST}}, 2);
+    flow.send_pattern();
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WS_PRELOAD}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WS_CLAMP}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
+    flow.send_config({{0, cpn::WS_PRELOAD}, {1, cpn::WS_SAFE}, {2, cpn::WS_BYPASS}, {3, cpn::WP_EXTEST}}, 2);
+    flow.send_pattern();
+    flow.send_config({{0, cpn::WS_BYPASS}, {1, cpn::WS_BYPASS}, {2, cpn::WS_BYPASS}, {3, cpn::WS_BYPASS}}, 2);
+    flow.send_pattern();
+    flow.send_pattern();
+  } else {
+    flow.send_config(pick(cpn::WS_EXTEST, cpn::WS_BYPASS), 2);
+    flow.send_pattern();
+    flow.send_pattern();
+    std::map<int, int> mixed = pick(cpn::WS_EXTEST, cpn::WS_BYPASS);
+    mixed[flow.order.front()] = cpn::WP_EXTEST;
+    mixed[flow.order.back()] = cpn::WS_INTEST;
+    flow.send_config(mixed, 3);
+    flow.send_pattern();
+    flow.send_config(pick(cpn::WS_BYPASS, cpn::WS_BYPASS), 2);
+    flow.send_pattern();
+    flow.send_pattern();
+  }
+
+  // A wrapper left in another instruction while the network is idle, which the next load
+  // reads back
+  flow.run(wrappers);
+  const int forced = flow.order[1];
+  wrappers[forced].wir = cpn::WP_INTEST;
+  flow.bench.set_wrapper_wir(forced, cpn::WP_INTEST);
+
+  // A logic BIST run right behind an instruction change
+  flow.send_config(pick(cpn::WS_SAFE, cpn::WS_BYPASS), 2);
+  std::vector<cpn::LbistRecord> records;
+  for (const auto& [k, instruction] : pick(cpn::WS_SAFE, cpn::WS_BYPASS)) {
+    cpn::LbistRecord record;
+    record.host = k;
+    record.seed = static_cast<uint32_t>(flow.rng()) | 1u;
+    records.push_back(record);
+  }
+  const std::vector<uint32_t> joint = flow.bench.lbist_signatures(records, 2);
+  for (size_t r = 0; r < records.size(); ++r) records[r].expected = joint[r];
+  const bool accepted = flow.send_lbist(records, 2);
+  flow.run(wrappers);
+  int lbist_bad = accepted ? 0 : 1;
+  for (size_t r = 0; r < records.size() && accepted; ++r) {
+    const std::optional<cpn::LbistEntry> kept = flow.bench.lbist_kept(records[r].host);
+    lbist_bad += !(kept && kept->pass && kept->signature == joint[r]);
+  }
+  std::printf("wflow lbist_bad %d wrapper_error %" PRIu64 "%s\n", lbist_bad, flow.bench.wrapper_error(),
+              flow.summary(wrappers).c_str());
+}
+
+// wlbist: a logic BIST run of every host of a 4-node network with nodes 0, 1 and 3
+// wrapped, under the instructions given (one per node) after a pattern, with the driver
+// toggling wherever node 0 holds its inputs and outputs and captures none. Prints whether
+// the run was accepted, for each host whether its kept signature equals the prediction of
+// the whole run, whether that equals its own prediction and whether it passed, then the
+// model's reports.
+void command_wlbist(std::istream& in) {
+  int seed = 1, patterns = 3;
+  std::string list;
+  in >> seed >> patterns >> list;
+  Flow flow(4, 0xB, seed, 0);
+  std::vector<PinWrapper> wrappers = flow.wrappers();
+  std::map<int, int> instructions;
+  std::vector<std::string> names = split(list, ',');
+  for (int k = 0; k < 4; ++k) instructions[k] = std::stoi(names.at(k));
+  flow.toggle = instructions[0] == cpn::WS_CLAMP || instructions[0] == cpn::WS_SAFE ||
+                instructions[0] == cpn::WP_INTEST;
+  flow.send_config(instructions, 2);
+  flow.send_pattern();
+  std::vector<cpn::LbistRecord> records;
+  for (int k = 0; k < 4; ++k) {
+    cpn::LbistRecord record;
+    record.host = k;
+    record.seed = static_cast<uint32_t>(flow.rng()) | 1u;
+    record.misr_mask = 0xFFFFFFFFu;
+    records.push_back(record);
+  }
+  // Predict once the pattern before the run is in the model
+  const std::vector<uint32_t> joint = flow.bench.lbist_signatures(records, patterns);
+  std::vector<uint32_t> single;
+  for (const cpn::LbistRecord& record : records)
+    single.push_back(flow.bench.lbist_signature(record.host, patterns, record.seed, record.misr_mask));
+  for (size_t r = 0; r < records.size(); ++r) records[r].expected = joint[r];
+  const bool accepted = flow.send_lbist(records, patterns);
+  flow.run(wrappers);
+  std::string text = "wlbist";
+  text += accepted ? " accepted" : " refused";
+  for (size_t r = 0; r < records.size() && accepted; ++r) {
+    const std::optional<cpn::LbistEntry> kept = flow.bench.lbist_kept(records[r].host);
+    char item[64];
+    std::snprintf(item, sizeof item, " %d:%d%d%d", records[r].host, kept && kept->signature == joint[r] ? 1 : 0,
+                  joint[r] == single[r] ? 1 : 0, kept && kept->pass ? 1 : 0);
+    text += item;
+  }
+  text += flow.summary(wrappers);
+  std::printf("%s\n", text.c_str());
 }
 
 // pins: every cycle of the sequence as kind, scan_in, ce and whether it is sampled
@@ -563,6 +1160,14 @@ int main() {
         std::printf("cycles %" PRIu64 "\n", cpn::lbist_run_cycles(patterns, length, capture));
       } else if (command == "run") {
         command_run(in);
+      } else if (command == "wlbist") {
+        command_wlbist(in);
+      } else if (command == "wflow") {
+        command_wflow(in);
+      } else if (command == "wseq") {
+        command_wseq(in);
+      } else if (command == "wrun") {
+        command_wrun(in);
       } else if (command == "pins") {
         command_pins(in);
       } else if (command == "bench") {

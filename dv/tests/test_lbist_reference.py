@@ -958,6 +958,225 @@ def check_compress_generator(binary, rng, count):
     return check
 
 
+def check_wrapped(binary, rng, count):
+    """Runs on a wrapped core under each instruction that allows a run, with the
+    held inputs and the WBR of the reference"""
+    check = Check("wrapped")
+    instructions = (ref.WS_BYPASS, ref.WS_CLAMP, ref.WS_SAFE, ref.WP_EXTEST, ref.WP_INTEST)
+    cases = []
+    for index in range(count):
+        instruction = instructions[index % len(instructions)]
+        channels = rng.randint(3, 32)
+        internal = channels - 2
+        width = channels if instruction == ref.WP_INTEST or rng.random() < 0.5 else rng.randint(1, channels)
+        length = rng.randint(7, 40)
+        lengths = [rng.randint(1, length) for _ in range(channels)]
+        lengths[rng.randrange(internal)] = length
+        update_inputs = rng.getrandbits(8)
+        func_in = rng.getrandbits(8)
+        core_inputs = ref.held_core_inputs(instruction, update_inputs, func_in)
+        wbr = [rng.getrandbits(1) for _ in range(ref.WRAP_CELLS)]
+        case = {
+            "node": rng.randrange(64), "channels": channels, "internal": internal, "width": width,
+            "patterns": rng.randint(1, 12), "length": length, "capture": rng.randint(2, 6),
+            "ce": rng.choice((WORD, rng.getrandbits(32))), "seed": draw_seed(rng),
+            "mask": draw_mask(rng, width), "lengths": lengths, "instruction": instruction,
+            "inputs": core_inputs, "wbr": wbr,
+            "preload": [rng.getrandbits(32) for _ in range(rng.randint(0, length))],
+        }
+        cases.append(case)
+    commands = []
+    for case in cases:
+        wbr_word = sum(bit << i for i, bit in enumerate(case["wbr"]))
+        commands.append(
+            f"wrun {case['node']} {case['channels']} {case['width']} {case['patterns']} {case['length']} "
+            f"{case['capture']} {case['ce']:x} {case['seed']:x} {case['mask']:x} "
+            f"{','.join(str(n) for n in case['lengths'])} {case['instruction']} {case['inputs']:x} "
+            f"{wbr_word:x} {hex_list(case['preload'])}")
+    for number, (case, reply) in enumerate(zip(cases, driver(binary, commands))):
+        lengths = case["lengths"][:case["internal"]]
+        core = ref.core_from_preload(lengths, case["preload"], ref.model_capture(case["node"]))
+        want = ref.run_wrapped(case["seed"], case["width"], case["mask"], case["patterns"], case["length"],
+                               case["capture"], case["ce"], core, case["internal"], case["instruction"],
+                               case["inputs"], case["wbr"])
+        fields = reply.split()
+        if fields[0] != "wrun":
+            check.expect(False, f"case {number}: {reply}")
+            continue
+        wbr_word = sum(bit << i for i, bit in enumerate(want["wbr"]))
+        what = f"case {number} (instruction {case['instruction']}, w {case['width']} of {case['channels']})"
+        check.expect(int(fields[1], 16) == want["signature"],
+                     f"{what}: model signature {fields[1]}, expected {want['signature']:08x}")
+        check.expect(int(fields[2], 16) == wbr_word, f"{what}: model WBR {fields[2]}, expected {wbr_word:04x}")
+
+    # Held inputs do not depend on the live ones, and a run under WS_SAFE or WS_CLAMP
+    # gives one signature whatever the neighbours drive
+    for instruction in (ref.WS_SAFE, ref.WS_CLAMP):
+        values = {ref.held_core_inputs(instruction, 0xA5, rng.getrandbits(8)) for _ in range(8)}
+        check.expect(len(values) == 1, f"instruction {instruction}: held inputs follow func_in")
+    check.expect(ref.held_core_inputs(ref.WS_BYPASS, 0, 0x3C) == 0x3C, "WS_BYPASS does not pass func_in")
+    counts = {name: sum(c["instruction"] == value for c in cases)
+              for name, value in (("bypass", ref.WS_BYPASS), ("clamp", ref.WS_CLAMP), ("safe", ref.WS_SAFE),
+                                  ("wp_extest", ref.WP_EXTEST), ("wp_intest", ref.WP_INTEST))}
+    print(f"  wrapped: {len(cases)} runs, {counts}", flush=True)
+    return check
+
+
+def check_instructions(binary, rng, count):
+    """CONFIG refusals for instructions, and the WIR loads and readback flags that the
+    model predicts, against a plain reading of the rules"""
+    check = Check("instructions")
+    commands = []
+    wants = []
+    for _ in range(count):
+        nodes = rng.choice((4, 8))
+        wrapped = rng.getrandbits(nodes)
+        loaded = [0] * nodes
+        held = [0] * nodes  # the WIR each wrapper holds
+        error = 0
+        steps = []
+        want = []
+        for _ in range(rng.randint(1, 6)):
+            kind = rng.random()
+            if kind < 0.15:
+                node = rng.randrange(nodes)
+                opcode = rng.randrange(8)
+                steps.append(f"f:{node}:{opcode}")
+                if wrapped >> node & 1:
+                    held[node] = opcode
+                want.append(f"A:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            if kind < 0.22:
+                steps.append("x")
+                error = 0
+                want.append(f"A:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            if kind < 0.27:
+                steps.append("r")
+                loaded = [0] * nodes
+                held = [0] * nodes
+                error = 0
+                want.append(f"A:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            records = []
+            for node in rng.sample(range(nodes), rng.randint(1, nodes)):
+                instruction = rng.choice((0, 1, 2, 3, 4, 5, 6, 7, rng.randint(8, 15)))
+                serial = instruction in (1, 2, 3)
+                channels = 1 if serial and rng.random() < 0.8 else rng.randint(1, 8)
+                records.append({"node": node, "active": rng.random() < 0.5, "compare": False,
+                                "channels": channels, "offset": 0, "length": rng.randint(1, 20),
+                                "capture": rng.randint(1, 4), "ce": 0xFF,
+                                "compressed": rng.random() < 0.1, "inputs": 1,
+                                "instruction": instruction})
+            words = ref.config_words(1, 32, rng.random() < 0.3, records)
+            steps.append("c:" + ",".join(f"{word:x}" for word in words))
+            if ref.config_refused(records):
+                want.append(f"R:0:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+                continue
+            changed = 0
+            for record in records:
+                node = record["node"]
+                if record["instruction"] == loaded[node]:
+                    continue
+                changed = 1
+                readback = held[node] if wrapped >> node & 1 else 0
+                if readback != loaded[node]:
+                    error |= 1 << node
+                loaded[node] = record["instruction"]
+                if wrapped >> node & 1:
+                    held[node] = record["instruction"]
+            want.append(f"A:{changed}:{''.join(f'{v:x}' for v in loaded)}:{error:x}")
+        commands.append(f"wseq {nodes} {wrapped:x} " + " ".join(steps))
+        wants.append("wseq " + " ".join(want))
+    refused = sum(w.count(" R:") for w in wants)
+    for number, (command, want, got) in enumerate(zip(commands, wants, driver(binary, commands))):
+        check.expect(got == want, f"case {number}: {command}\n    model    {got}\n    expected {want}")
+    print(f"  instructions: {count} sequences, {refused} CONFIGs refused", flush=True)
+    return check
+
+
+def check_wrapped_flow(binary):
+    """CONFIGs, patterns with expect bits from the generator and a logic BIST run right
+    behind an instruction change, under every class of instruction, through hosts that
+    keep the specification's timing, around wrappers at the pins, at 4 and 64 nodes.
+    A wrapper forced into another instruction sets its host's wrapper-error flag at the
+    next load. A clean run has no failing shift; with interconnect faults on both sides the model
+    predicts the failing shifts the pins give; a fault the pins lack, a late update_wr,
+    a late WIR load and a root that breaks its gap are each reported."""
+    check = Check("wrapped_flow")
+    sizes = ((4, 0xB, 20), (64, 0xC000000180000007, 23))
+    modes = {0: "clean", 1: "fault in the model only", 2: "fault on both sides",
+             3: "update_wr one cycle late", 4: "WIR load one cycle late",
+             5: "root resumed four cycles early after an instruction change"}
+    # At 64 nodes no host shifts the first frames, so an early root shows at 4 nodes only
+    cases = [(nodes, mask, loads, seed, mode) for nodes, mask, loads in sizes
+             for seed in (1, 2, 3) for mode in modes if mode != 5 or nodes == 4]
+    replies = driver(binary, [f"wflow {n} {m:x} {seed} {mode}" for n, m, _, seed, mode in cases])
+    for (nodes, mask, loads, seed, mode), reply in zip(cases, replies):
+        fields = reply.split(" | ")[0].split()
+        if fields[0] != "wflow":
+            check.expect(False, f"{nodes} nodes seed {seed}: {reply}")
+            continue
+        values = dict(zip(fields[1::2], (int(v) for v in fields[2::2])))
+        what = f"{nodes} nodes, seed {seed}, {modes[mode]}"
+        check.expect(values["idle"] == 1, f"{what}: model not idle at the end")
+        check.expect(values["loads"] == loads, f"{what}: {values['loads']} WIR loads seen, expected {loads}")
+        check.expect(values["serial"] > 0 and values["updates"] > 0, f"{what}: no serial shift or update seen")
+        if mode in (0, 2):
+            check.expect(values["reports"] == 0 and values["differ"] == 0, f"{what}: {reply}")
+            check.expect(values["lbist_bad"] == 0, f"{what}: logic BIST run off the prediction: {reply}")
+            check.expect(values["wrapper_error"] == 1 << 1,
+                         f"{what}: wrapper-error flags {values['wrapper_error']:x}, expected those of node 1 "
+                         f"left in WP_INTEST")
+            check.expect((values["failing"] > 0) == (mode == 2),
+                         f"{what}: {values['failing']} failing shifts predicted")
+        else:
+            check.expect(values["reports"] > 0, f"{what}: the model reported nothing")
+    print(f"  wrapped_flow: {len(cases)} runs", flush=True)
+    return check
+
+
+def check_wrapped_lbist(binary, rng, count):
+    """Logic BIST of every host of a 4-node network (nodes 0, 1 and 3 wrapped) through
+    hosts and wrappers at the pins, under random instructions, with the driver toggling
+    where node 0 holds. Each kept signature must be the prediction of the whole run and
+    of its host alone, and pass, and a run naming a host under a serial instruction must
+    be refused."""
+    check = Check("wrapped_lbist")
+    choices = (ref.WS_BYPASS, ref.WS_CLAMP, ref.WS_SAFE, ref.WP_EXTEST, ref.WP_INTEST)
+    cases = []
+    for index in range(count):
+        instructions = [rng.choice(choices) for _ in range(4)]
+        instructions[2] = ref.WS_BYPASS if index % 2 else rng.choice(choices)
+        if index % 7 == 3:
+            instructions[rng.choice((0, 1, 2, 3))] = rng.choice((ref.WS_PRELOAD, ref.WS_EXTEST, ref.WS_INTEST))
+        cases.append((rng.randint(1, 1000), rng.randint(1, 4), instructions))
+    replies = driver(binary, [f"wlbist {seed} {patterns} {','.join(map(str, ins))}" for seed, patterns, ins in cases])
+    refused = 0
+    for (seed, patterns, instructions), reply in zip(cases, replies):
+        fields = reply.split(" | ")[0].split()
+        what = f"seed {seed}, N {patterns}, instructions {instructions}"
+        if fields[0] != "wlbist":
+            check.expect(False, f"{what}: {reply}")
+            continue
+        serial = any(i in (ref.WS_PRELOAD, ref.WS_EXTEST, ref.WS_INTEST) for i in instructions)
+        check.expect((fields[1] == "refused") == serial, f"{what}: run {fields[1]}")
+        if serial:
+            refused += 1
+            continue
+        hosts = [field for field in fields[2:] if ":" in field]
+        check.expect(len(hosts) == 4, f"{what}: {reply}")
+        for host in hosts:
+            node, flags = host.split(":")
+            check.expect(flags == "111", f"{what}: host {node} kept signature off the prediction, the "
+                                         f"predictions differ or the host failed ({reply})")
+        reports = int(fields[fields.index("reports") + 1])
+        differ = int(fields[fields.index("differ") + 1])
+        check.expect(reports == 0 and differ == 0, f"{what}: {reply}")
+    print(f"  wrapped_lbist: {len(cases)} runs, {refused} refused for a serial instruction", flush=True)
+    return check
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--driver", required=True, help="model driver binary")
@@ -979,6 +1198,10 @@ def main():
         ("compress_cubes", lambda rng: check_compress_cubes(args.driver, rng, 300)),
         ("compress_generator", lambda rng: check_compress_generator(args.driver, rng, 150)),
         ("compress_bench", lambda rng: check_compress_bench(args.driver, rng, 200)),
+        ("wrapped", lambda rng: check_wrapped(args.driver, rng, 250)),
+        ("instructions", lambda rng: check_instructions(args.driver, rng, 300)),
+        ("wrapped_flow", lambda rng: check_wrapped_flow(args.driver)),
+        ("wrapped_lbist", lambda rng: check_wrapped_lbist(args.driver, rng, 60)),
     )
     for index, (name, section) in enumerate(sections):
         if args.only and name not in args.only.split(","):
