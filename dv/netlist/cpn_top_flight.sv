@@ -187,7 +187,7 @@ module cpn_top_flight
     + 2 * MACROS + MACROS * REPAIR_W + 4;
 
   cpn_known_check #(
-      .NAME ("cpn_top_flight fabric controls"),
+      .NAME("cpn_top_flight fabric controls"),
       .WIDTH(FABRIC_CONTROL_W)
   ) u_known_fabric (
       .clk(clk),
@@ -218,6 +218,6 @@ module cpn_top_flight
   );
 
   // Voted copies under their RTL names, for the upset tests
-  `include "voted_mirror.svh"
+`include "voted_mirror.svh"
 
 endmodule

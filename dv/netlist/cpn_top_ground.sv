@@ -170,7 +170,7 @@ module cpn_top_ground
     + 2 * MACROS + MACROS * REPAIR_W + 4;
 
   cpn_known_check #(
-      .NAME ("cpn_top_ground fabric controls"),
+      .NAME("cpn_top_ground fabric controls"),
       .WIDTH(FABRIC_CONTROL_W)
   ) u_known_fabric (
       .clk(clk),
@@ -199,7 +199,7 @@ module cpn_top_ground
   );
 
   cpn_known_check #(
-      .NAME ("cpn_top_ground TAP controls"),
+      .NAME("cpn_top_ground TAP controls"),
       .WIDTH(1)
   ) u_known_tap (
       .clk(tck),
@@ -208,6 +208,6 @@ module cpn_top_ground
   );
 
   // Voted copies under their RTL names, for the upset tests
-  `include "voted_mirror.svh"
+`include "voted_mirror.svh"
 
 endmodule

@@ -15,7 +15,23 @@ package scan_model_pkg;
     bit [31:0] ce_mask;
     bit        compressed;
     int        inputs_log2;
+    int        instruction;
   } host_cfg_t;
+
+  // Wrapper instruction classes of the specification (Core wrappers)
+  function automatic bit wir_test(int opcode);
+    return opcode inside {1, 2, 3, 6, 7};
+  endfunction
+
+  function automatic bit wir_serial(int opcode);
+    return opcode inside {1, 2, 3};
+  endfunction
+
+  // A record that breaks a rule of Refusals and resets refuses its CONFIG
+  function automatic bit record_refused(host_cfg_t c);
+    return c.instruction > 7 || (wir_test(c.instruction) && c.capture == 1) ||
+        (wir_serial(c.instruction) && (c.width != 1 || c.compressed));
+  endfunction
 
   typedef enum {
     EV_SHIFT,
@@ -165,6 +181,17 @@ package scan_model_pkg;
     lbist_result_t kept[];
     int kept_hosts[$];
     lbist_expect_t lbist_results[$];
+    // Outcome of the last CONFIG built: refused, and whether it changed an instruction
+    bit last_refused;
+    bit last_wir_change;
+    // Quiet cycles after the capture marker of every pattern built, and
+    // whether a host under a test instruction grew them
+    int marker_gaps[$];
+    bit marker_grown[$];
+    // Opcode each host loaded last, and its wrapper-error flag, for wrappers
+    // whose serial output is tied low and so always reads back WS_BYPASS
+    int wir_loaded[];
+    bit wrapper_error[];
 
     // Compressed expect choice: outputs whose mask bits are forced clear, and a
     // channel whose errors flip its compactor row in place of random bits
@@ -180,6 +207,8 @@ package scan_model_pkg;
       host = new[nodes];
       pred = new[nodes];
       sticky = new[nodes];
+      wir_loaded = new[nodes];
+      wrapper_error = new[nodes];
       events = new[nodes];
       kept = new[nodes];
       foreach (kept[k]) kept[k] = '{default: 0};
@@ -211,6 +240,10 @@ package scan_model_pkg;
     function void config_words(int ids[], host_cfg_t cfgs[], bit clear_others, int p, int f,
                                ref bit [31:0] words[$]);
       bit named[] = new[nodes];
+      host_cfg_t next[] = new[nodes];
+      foreach (host[k]) next[k] = host[k];
+      last_refused = 0;
+      last_wir_change = 0;
       words.push_back(32'(p - 1) | (32'(clear_others) << 31));
       words.push_back(32'(f));
       foreach (ids[j]) begin
@@ -219,14 +252,25 @@ package scan_model_pkg;
             32'(ids[j]) | (32'(c.active) << 8) | (32'(c.compare) << 9) |
                         (32'(c.width - 1) << 10) | (32'(c.offset) << 16));
         words.push_back(32'(c.length - 1) | (32'(c.capture - 1) << 16) |
-                        (32'(c.compressed) << 20) | (32'(c.inputs_log2) << 21));
+                        (32'(c.compressed) << 20) | (32'(c.inputs_log2) << 21) |
+                        (32'(c.instruction) << 24));
         words.push_back(c.ce_mask);
+        if (record_refused(c)) last_refused = 1;
         if (ids[j] < nodes) begin
-          host[ids[j]]  = c;
+          next[ids[j]]  = c;
           named[ids[j]] = 1;
         end
       end
-      if (clear_others) foreach (host[k]) if (!named[k]) host[k].active = 0;
+      if (last_refused) return;
+      if (clear_others) foreach (next[k]) if (!named[k]) next[k].active = 0;
+      foreach (host[k]) begin
+        if (next[k].instruction != host[k].instruction) begin
+          last_wir_change = 1;
+          if (wir_loaded[k] != 0) wrapper_error[k] = 1;
+          wir_loaded[k] = next[k].instruction;
+        end
+        host[k] = next[k];
+      end
       frames = p;
       frame_bits = (f < bus) ? bus : f;
     endfunction
@@ -242,7 +286,10 @@ package scan_model_pkg;
       bit bits[] = new[count * 32];
       fail_t fails[$];
       int gap = 4;
+      bit test_gap = 0;
       foreach (host[k]) if (host[k].active && host[k].capture + 4 > gap) gap = host[k].capture + 4;
+      foreach (host[k]) if (host[k].active && wir_test(host[k].instruction)) test_gap = 1;
+      if (test_gap) gap += nodes - 1;
       foreach (bits[i]) bits[i] = 1'($urandom_range(0, 1));
 
       // Choose expect bits from the core's predicted outputs
@@ -310,11 +357,17 @@ package scan_model_pkg;
               end
             end
           end
+          // Under a test instruction the core captures one cycle fewer, N - k
+          // cycles late, and the next word can reach the host k + 1 - N
+          // cycles sooner after its first capture. A capture event carries
+          // that delay of its first capture in scan_in.
           if (cut_words < 0) begin
-            events[k].push_back('{EV_CAPTURE, 0, host[k].ce_mask & low_mask(channels),
-                                host[k].capture, pattern, gap, -1});
-            for (int i = 0; i < host[k].capture; i++)
-            pred[k].capture(host[k].ce_mask & low_mask(channels));
+            bit test = wir_test(host[k].instruction);
+            int cycles = test ? host[k].capture - 1 : host[k].capture;
+            bit [31:0] delay = test ? 32'(nodes - k) : 32'd0;
+            events[k].push_back('{EV_CAPTURE, delay, host[k].ce_mask & low_mask(channels), cycles,
+                                pattern, test ? gap + k - nodes : gap, -1});
+            for (int i = 0; i < cycles; i++) pred[k].capture(host[k].ce_mask & low_mask(channels));
           end
         end
       end
@@ -328,6 +381,8 @@ package scan_model_pkg;
         return;
       end
       add_fail_log(fails);
+      marker_gaps.push_back(gap);
+      marker_grown.push_back(test_gap);
       for (int i = 0; i < count; i++) begin
         bit [31:0] value;
         for (int b = 0; b < 32; b++) value[b] = bits[32*i+b];

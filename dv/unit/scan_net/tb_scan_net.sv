@@ -59,6 +59,7 @@ module tb_scan_net;
     int            set_ready;
     lbist_run_t    run;
     bit            refuse;
+    bit            config_refuse;
   } item_t;
 
   typedef struct {
@@ -164,6 +165,7 @@ module tb_scan_net;
   longint                next_shift_floor             [NODES];
   int                    first_open_host              [int];
   longint                first_open_cycle             [int];
+  int                    first_open_delay             [int];
   bit             [31:0] log_words                    [    $];
   cpn_resp_desc_t        log_desc;
   int                    logs_seen;
@@ -191,6 +193,15 @@ module tb_scan_net;
   int                    start_checks;
   int                    starts_behind_logs;
   int                    results_due_at_lbist;
+  // Root output checks of the wrapper cases: the end markers still due, as
+  // cancel and instruction-change flags, and the idle cycles still owed
+  bit                    check_root;
+  bit             [ 1:0] ends_due                     [    $];
+  int                    root_idle_left;
+  string                 root_idle_why;
+  int                    wir_gaps_seen;
+  int                    grown_gaps_seen;
+  int                    cancel_markers_seen;
 
   // Handshake timing draws from its own generator, so model data does not
   // depend on how many cycles the design takes
@@ -294,7 +305,9 @@ module tb_scan_net;
         end else if (!first_open_host.exists(ev.pattern)) begin
           first_open_host[ev.pattern]  = k;
           first_open_cycle[ev.pattern] = cycle;
-        end else if (cycle - first_open_cycle[ev.pattern] != longint'(k - first_open_host[ev.pattern])) begin
+          first_open_delay[ev.pattern] = int'(ev.scan_in);
+        end else if (cycle - first_open_cycle[ev.pattern] != longint'(k + int'(ev.scan_in) -
+                     first_open_host[ev.pattern] - first_open_delay[ev.pattern])) begin
           fail($sformatf(
                "host %0d window opens %0d cycles after host %0d",
                k,
@@ -404,6 +417,64 @@ module tb_scan_net;
         items.size() != 0 && lbist_refuse !== items[0].refuse)
       fail($sformatf(
            "lbist_refuse %0b at the last LBIST word, expected %0b", lbist_refuse, items[0].refuse));
+  end
+
+  // Check the refusal while the last word of a CONFIG is offered
+  always @(negedge clk) begin
+    if (rst_n && running && pkt_valid && pkt.eop && pkt.desc.ptype == PKT_CONFIG &&
+        items.size() != 0 && config_refuse !== items[0].config_refuse)
+      fail($sformatf(
+           "config_refuse %0b at the last CONFIG word, expected %0b",
+           config_refuse,
+           items[0].config_refuse
+           ));
+  end
+
+  // Follow end markers and capture markers at the root: a cancel flag as the
+  // CONFIG's refusal, then WIR_GAP idle cycles after an instruction change and
+  // G idle cycles after a capture marker
+  always @(negedge clk) begin
+    cpn_net_config_t chain_config;
+    cpn_net_marker_t chain_marker;
+    chain_config = cpn_net_config_t'(dut.chain[0].payload[$bits(cpn_net_config_t)-1:0]);
+    chain_marker = cpn_net_marker_t'(dut.chain[0].payload[$bits(cpn_net_marker_t)-1:0]);
+    if (rst_n && running && check_root) begin
+      if (root_idle_left > 0) begin
+        if (dut.chain[0].kind != NET_IDLE)
+          fail($sformatf(
+               "word of kind %0d left the root %0d cycles early in the %s",
+               dut.chain[0].kind,
+               root_idle_left,
+               root_idle_why
+               ));
+        root_idle_left--;
+      end else if (dut.chain[0].kind == NET_CONFIG && chain_config.last) begin
+        bit [1:0] due;
+        if (ends_due.size() == 0) begin
+          fail("end marker without a CONFIG");
+        end else begin
+          due = ends_due.pop_front();
+          if (chain_config.cancel !== due[1])
+            fail($sformatf("end marker cancel %0b, expected %0b", chain_config.cancel, due[1]));
+          if (chain_config.cancel && chain_config.clear_others)
+            fail("cancel end marker with clear_others set");
+          if (chain_config.cancel) cancel_markers_seen++;
+          if (due[0]) begin
+            root_idle_left = WIR_GAP;
+            root_idle_why  = "WIR gap";
+            wir_gaps_seen++;
+          end
+        end
+      end else if (dut.chain[0].kind == NET_MARKER && !chain_marker.pattern_abort) begin
+        if (model.marker_gaps.size() == 0) begin
+          fail("capture marker without a pattern");
+        end else begin
+          root_idle_left = model.marker_gaps.pop_front();
+          root_idle_why  = "capture gap";
+          if (model.marker_grown.pop_front()) grown_gaps_seen++;
+        end
+      end
+    end
   end
 
   // Time the first header word of every LBIST_RESULT of a run, and note the
@@ -633,6 +704,7 @@ module tb_scan_net;
     it.set_ready = -1;
     it.run = null;
     it.refuse = 1'b0;
+    it.config_refuse = 1'b0;
     return it;
   endfunction
 
@@ -702,6 +774,8 @@ module tb_scan_net;
     flush_stream(max_words);
     model.config_words(ids, cfgs, clear_others, p, f, words);
     add_packet(PKT_CONFIG, words, partial, model.any_active());
+    items[items.size()-1].config_refuse = model.last_refused;
+    ends_due.push_back({model.last_refused, model.last_wir_change});
   endfunction
 
   function automatic void add_abort(int after_start = -1);
@@ -810,6 +884,7 @@ module tb_scan_net;
     accepted_words = 0;
     first_open_host.delete();
     first_open_cycle.delete();
+    first_open_delay.delete();
     run_now = null;
     start_seen = 0;
     last_log_cycle = -1;
@@ -821,6 +896,12 @@ module tb_scan_net;
     start_checks = 0;
     starts_behind_logs = 0;
     results_due_at_lbist = 0;
+    check_root = 0;
+    ends_due = {};
+    root_idle_left = 0;
+    wir_gaps_seen = 0;
+    grown_gaps_seen = 0;
+    cancel_markers_seen = 0;
     lbist_read_valid = 1'b0;
     for (int k = 0; k < NODES; k++) begin
       window_length[k] = 0;
@@ -886,8 +967,17 @@ module tb_scan_net;
              ));
     end
     if (model.logs.size() != 0) fail($sformatf("%0d FAIL_LOG packets missing", model.logs.size()));
+    if (check_root && ends_due.size() != 0)
+      fail($sformatf("%0d end markers never left the root", ends_due.size()));
+    if (check_root && model.marker_gaps.size() != 0)
+      fail($sformatf("%0d capture markers never left the root", model.marker_gaps.size()));
     for (int k = NODES; k < MAX_NODES; k++)
       if (sticky_fail[k] !== 1'b0) fail("sticky fail set above the node count");
+    for (int k = 0; k < MAX_NODES; k++) begin
+      bit expected = (k < NODES) ? model.wrapper_error[k] : 1'b0;
+      if (wrapper_error[k] !== expected)
+        fail($sformatf("host %0d: wrapper error %0b, expected %0b", k, wrapper_error[k], expected));
+    end
 
     // Clear the sticky fails
     @(posedge clk);
@@ -896,6 +986,7 @@ module tb_scan_net;
     #1 sticky_clear = 1'b0;
     repeat (3) @(posedge clk);
     if (sticky_fail != 0) fail("sticky fail survives the clear");
+    if (wrapper_error != 0) fail("wrapper error survives the clear");
     running = 1'b0;
 
     if (case_errors == 0)
@@ -1564,9 +1655,8 @@ module tb_scan_net;
       run = send_lbist(2, hosts, fails);
       run_to_quiet();
     end
-    $display(
-        "  lbist_start_behind_fail_logs: %0d START cycles checked, %0d with FAIL_LOG packets still due",
-        start_checks, starts_behind_logs);
+    $display("  lbist_start_behind_fail_logs: %0d START cycles checked, %0d with FAIL_LOG packets still due",
+             start_checks, starts_behind_logs);
     if (start_checks != 2) fail($sformatf("%0d of 2 START cycles checked", start_checks));
     if (starts_behind_logs != 2)
       fail($sformatf("%0d of 2 runs started behind a FAIL_LOG", starts_behind_logs));
@@ -1599,6 +1689,241 @@ module tb_scan_net;
     run = send_lbist(2, hosts, fails);
     add_read(DEST_MAILBOX);
     finish_case("lbist_reset_mid_run");
+  endtask
+
+  // Wrapper instructions of the specification
+  localparam int WS_BYPASS_OP = 0;
+  localparam int WS_CLAMP_OP = 4;
+  localparam int WS_SAFE_OP = 5;
+  localparam int WP_EXTEST_OP = 6;
+  localparam int WP_INTEST_OP = 7;
+
+  function automatic int pick(int choices[$]);
+    return choices[$urandom_range(0, choices.size()-1)];
+  endfunction
+
+  // Append one record to a CONFIG's records
+  function automatic void add_record(ref int ids[], ref host_cfg_t cfgs[], input int id,
+                                     host_cfg_t c, int position);
+    int n = ids.size();
+    ids  = new[n + 1] (ids);
+    cfgs = new[n + 1] (cfgs);
+    for (int j = n; j > position; j--) begin
+      ids[j]  = ids[j-1];
+      cfgs[j] = cfgs[j-1];
+    end
+    ids[position]  = id;
+    cfgs[position] = c;
+  endfunction
+
+  // Record that breaks one rule of the root's CONFIG check
+  function automatic host_cfg_t bad_record(host_cfg_t base, int rule);
+    host_cfg_t c = base;
+    c.active = 1;
+    c.width = 1;
+    c.capture = $urandom_range(2, 16);
+    c.compressed = 0;
+    case (rule)
+      0: c.instruction = $urandom_range(8, 15);
+      1: begin
+        c.instruction = pick('{1, 2, 3, 6, 7});
+        c.capture = 1;
+      end
+      2: begin
+        c.instruction = pick('{1, 2, 3});
+        c.width = $urandom_range(2, 32);
+      end
+      default: begin
+        c.instruction = pick('{1, 2, 3});
+        c.compressed  = 1;
+        c.inputs_log2 = $urandom_range(0, 3);
+      end
+    endcase
+    return c;
+  endfunction
+
+  // CONFIGs refused for each rule, each followed by patterns that must run
+  // under the configuration before it; then records at the edges of the rules
+  task automatic case_wrapper_refusals();
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    start_case();
+    check_root = 1;
+    make_cores(12, 0);
+    random_config(800, 12, 0, ids, cfgs, frames, frame_bits);
+    cfgs[0].instruction = WS_CLAMP_OP;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(2, 100, 900);
+
+    // One bad record among records that would change every node, its
+    // instruction included, and the next pattern in the old configuration
+    for (int rule = 0; rule < 5; rule++) begin
+      int new_ids[];
+      host_cfg_t new_cfgs[];
+      int new_frames;
+      int new_bits;
+      int id;
+      random_config(500, 12, 0, new_ids, new_cfgs, new_frames, new_bits);
+      foreach (new_cfgs[j]) new_cfgs[j].instruction = pick('{WS_BYPASS_OP, WS_SAFE_OP});
+      // The last rule puts an unlisted opcode on a node the network does not have
+      id = (rule == 4 && NODES < MAX_NODES) ? $urandom_range(NODES, MAX_NODES - 1) :
+          $urandom_range(0, NODES - 1);
+      add_record(new_ids, new_cfgs, id, bad_record(new_cfgs[0], rule % 4), $urandom_range(
+                 0, new_ids.size()));
+      send_config(new_ids, new_cfgs, 1'b1, new_frames, new_bits, 16);
+      if (!model.last_refused) fail($sformatf("rule %0d: the model accepts the CONFIG", rule));
+      send_patterns(1, 100, 900);
+    end
+
+    // A bad opcode in an incomplete trailing record is ignored
+    begin
+      bit [31:0] words[$];
+      bit partial[$];
+      foreach (cfgs[j]) cfgs[j].instruction = WS_BYPASS_OP;
+      flush_stream(16);
+      model.config_words(ids, cfgs, 1'b1, frames, frame_bits, words);
+      words.push_back(32'(NODES - 1) | (32'd1 << 8));
+      words.push_back(32'($urandom_range(8, 15)) << 24);
+      add_packet(PKT_CONFIG, words, partial, model.any_active());
+      ends_due.push_back({1'b0, model.last_wir_change});
+      send_patterns(1, 100, 900);
+    end
+
+    // A test instruction with C = 2 and serial instructions of one plain
+    // channel are accepted
+    foreach (cfgs[j]) begin
+      cfgs[j].instruction = WP_EXTEST_OP;
+      cfgs[j].capture = 2;
+      cfgs[j].compressed = 0;
+    end
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(2, 100, 900);
+    foreach (cfgs[j]) begin
+      cfgs[j].instruction = pick('{1, 2, 3});
+      cfgs[j].width = 1;
+      cfgs[j].active = 0;
+    end
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    if (model.last_refused) fail("the model refuses serial records of one channel");
+    flush_stream(16);
+    run_to_quiet();
+    if (cancel_markers_seen != 5)
+      fail($sformatf("%0d cancel end markers, expected 5", cancel_markers_seen));
+    finish_case("wrapper_config_refusals");
+  endtask
+
+  // Instruction changes: the WIR gap after each, back to back, at an
+  // inactive node, none for a CONFIG that keeps every instruction, and an
+  // LBIST right behind one
+  task automatic case_wrapper_wir_gap();
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    int hosts[$];
+    bit fails[$];
+    lbist_run_t run;
+    start_case();
+    check_root = 1;
+    valid_gap_permille = 0;
+    make_cores(10, 0);
+    random_config(1000, 10, 0, ids, cfgs, frames, frame_bits);
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(1, 100, 900);
+
+    // Two instruction changes back to back, then one at an inactive node
+    cfgs[NODES-1].instruction = WS_CLAMP_OP;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    cfgs[0].instruction = WS_SAFE_OP;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(2, 100, 900);
+    cfgs[0].active = 0;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    cfgs[0].instruction = WS_CLAMP_OP;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(1, 100, 900);
+
+    // No change: other lengths, and a two-word CONFIG that clears the rest
+    foreach (cfgs[j]) cfgs[j].length = $urandom_range(1, frames);
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(1, 100, 900);
+    begin
+      int none[];
+      host_cfg_t none_cfgs[];
+      send_config(none, none_cfgs, 1'b1, frames, frame_bits, 16);
+      cfgs[0].active = 1;
+      send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    end
+    send_patterns(1, 100, 900);
+
+    // An LBIST right behind an instruction change
+    cfgs[NODES-1].instruction = WS_SAFE_OP;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    flush_stream(16);
+    pick_hosts(2, hosts, fails);
+    run = send_lbist(2, hosts, fails);
+    send_patterns(1, 100, 900);
+    flush_stream(16);
+    add_read(DEST_PORT);
+    run_to_quiet();
+    if (wir_gaps_seen != 4) fail($sformatf("%0d WIR gaps, expected 4", wir_gaps_seen));
+    finish_case("wrapper_wir_gap");
+  endtask
+
+  // Patterns with hosts under parallel test instructions among bare ones:
+  // the gap grows by N - 1 and every such window opens at once. Then an
+  // LBIST naming a host under a serial instruction is refused.
+  task automatic case_wrapper_test_gap();
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    int hosts[$];
+    bit fails[$];
+    lbist_run_t run;
+    start_case();
+    check_root = 1;
+    make_cores(10, 0);
+    random_config(1000, 10, 0, ids, cfgs, frames, frame_bits);
+    foreach (cfgs[j]) begin
+      if ($urandom_range(0, 1) == 0 || j == 0 || j == NODES - 1) begin
+        cfgs[j].instruction = pick('{WP_EXTEST_OP, WP_INTEST_OP});
+        if (cfgs[j].capture < 2) cfgs[j].capture = 2;
+      end
+    end
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(3, 100, 900);
+
+    // The same hosts back under functional instructions keep the plain gap
+    foreach (cfgs[j]) if (cfgs[j].instruction != WS_BYPASS_OP) cfgs[j].instruction = WS_SAFE_OP;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(1, 100, 900);
+
+    // A host under a serial instruction has no channel for logic BIST
+    cfgs[0].instruction = pick('{1, 2, 3});
+    cfgs[0].width = 1;
+    cfgs[0].compressed = 0;
+    cfgs[0].capture = 2;
+    cfgs[0].active = 1;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    flush_stream(16);
+    hosts = '{0};
+    fails = '{1'b0};
+    run   = send_lbist(2, hosts, fails, 1);
+    if (NODES > 1) begin
+      hosts = '{0, NODES - 1};
+      fails = '{1'b0, 1'b0};
+      run   = send_lbist(2, hosts, fails, 1);
+    end
+    cfgs[0].instruction = WS_BYPASS_OP;
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(1, 100, 900);
+    flush_stream(16);
+    run_to_quiet();
+    if (grown_gaps_seen != 3) fail($sformatf("%0d grown gaps, expected 3", grown_gaps_seen));
+    finish_case("wrapper_test_gap");
   endtask
 
   initial begin
@@ -1639,6 +1964,9 @@ module tb_scan_net;
     if (only == "all" || only == "lbist") case_lbist_abort_during_read();
     if (only == "all" || only == "lbist") case_lbist_abort_drained();
     if (only == "all" || only == "lbist_start") case_lbist_start_behind_logs();
+    if (only == "all" || only == "wrapper") case_wrapper_refusals();
+    if (only == "all" || only == "wrapper") case_wrapper_wir_gap();
+    if (only == "all" || only == "wrapper") case_wrapper_test_gap();
     $display("scan network testbench done: %0d errors", errors);
     if (errors != 0) $fatal(1, "scan network testbench failed");
     $finish;
