@@ -2,8 +2,6 @@
 
 #include "cpn_harness.h"
 
-#include "cpn_wrap_model.h"
-
 #include <arpa/inet.h>
 #include <fcntl.h>
 #include <netinet/in.h>
@@ -1414,6 +1412,7 @@ bool Harness::set_interconnect_faults(const std::vector<InterconnectFault>& faul
              faults.size()))
     return false;
   net_faults_ = faults;
+  faults_pending_ = true;
   scan_->set_interconnect_faults(faults);
   return true;
 }
@@ -1461,7 +1460,11 @@ void Harness::dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]) {
     driver_value_ ^= 0x1F;
   driver_pending_ = false;
   driver_in_force_ = driver_value_;
-  faults_in_force_ = net_faults_;
+  if (faults_pending_) {
+    faults_in_force_ = net_faults_;
+    faults_pending_ = false;
+    faults_changed_ = true;
+  }
   scan_->set_driver(driver_value_);
   *driver = driver_value_;
   for (int f = 0; f < 4; ++f) {
@@ -1478,11 +1481,8 @@ void Harness::dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]) {
   }
 }
 
-// The testbench's interconnect, checked against the map at every edge: the functional
-// inputs sampled before it follow from the outputs, the driver and the faults in force
-void Harness::check_interconnect() {
-  if (cfg_.wrapped == 0 || interconnect_failed_) return;
-  wrap::Interconnect map(cfg_.wrapped);
+// The faults in force, in the map's terms
+void Harness::set_map_faults() {
   std::vector<wrap::NetFault> faults;
   for (const InterconnectFault& fault : faults_in_force_) {
     wrap::NetFault item;
@@ -1495,8 +1495,19 @@ void Harness::check_interconnect() {
     item.bit2 = fault.other_bit;
     faults.push_back(item);
   }
-  map.set_faults(faults);
-  std::vector<uint32_t> func_out(64, 0);
+  interconnect_map_->set_faults(faults);
+  faults_changed_ = false;
+}
+
+// The testbench's interconnect, checked against the map at every edge: the functional
+// inputs sampled before it follow from the outputs, the driver and the faults in force
+void Harness::check_interconnect() {
+  if (cfg_.wrapped == 0 || interconnect_failed_) return;
+  if (!interconnect_map_) interconnect_map_ = std::make_unique<wrap::Interconnect>(cfg_.wrapped);
+  wrap::Interconnect& map = *interconnect_map_;
+  if (faults_changed_) set_map_faults();
+  std::vector<uint32_t>& func_out = map_func_out_;
+  func_out.assign(64, 0);
   for (int node : map.nodes()) func_out[node] = func_samples_[node].second;
   for (int node : map.nodes()) {
     const uint32_t want = map.func_in(func_out, driver_in_force_, node);

@@ -21,6 +21,7 @@
 #include "cpn_packet.h"
 #include "cpn_scan_model.h"
 #include "cpn_tap.h"
+#include "cpn_wrap_model.h"
 
 namespace cpn {
 
@@ -425,6 +426,7 @@ class Harness {
   std::vector<uint32_t> build_words(const TxPacket& packet, TxRecord& record);
   void check_upset();
   void check_interconnect();
+  void set_map_faults();
   void apb_edge();
   void note_register_write(uint32_t address, uint32_t data, bool error);
   bool lbist_unsettled(const char* what);
@@ -562,6 +564,10 @@ class Harness {
   uint32_t driver_in_force_ = 0;  // during the cycle before the coming edge
   std::vector<InterconnectFault> faults_in_force_;
   bool interconnect_failed_ = false;
+  bool faults_pending_ = false;  // set by the test, for the testbench from the next poll
+  bool faults_changed_ = false;  // in force, not yet in the map
+  std::unique_ptr<wrap::Interconnect> interconnect_map_;
+  std::vector<uint32_t> map_func_out_;
 
   int voted_target_ = VOTED_NONE;
   int voted_index_ = 0;
