@@ -253,8 +253,7 @@ class PatternGen {
   void set_wrapped(uint64_t mask) { wrapped_ = mask; }
   void set_driver(uint32_t value) { driver_ = value & 0x1F; }
   WrapperState& wrapper(int node) { return wrappers_[node]; }
-  // Takes cores, wrappers and latched core states from the checker's model, after a logic
-  // BIST run or rst_n
+  // Takes cores and wrappers from the checker's model, after a logic BIST run or rst_n
   void sync(const ScanBench& bench);
   // Payload words of one pattern; expect bits flip with mismatch_rate, mask bits are
   // zero with unmask_rate
@@ -306,7 +305,7 @@ class ScanBench {
 
   // Link side, in acceptance order: true applied, false refused
   bool accept_stream(const std::vector<uint32_t>& payload);
-  // A CONFIG is refused (false, nothing changes) when partly sent pattern is pending, or a
+  // A CONFIG is refused (false, nothing changes) when a partly sent pattern is pending, or a
   // record has an unlisted instruction, a test instruction with C = 1, or a serial
   // instruction with w other than 1 or compression on. An accepted CONFIG that changes
   // the instruction of a node queues its WIR load at that host's WSP.
@@ -323,7 +322,7 @@ class ScanBench {
     sticky_ = 0;
     wrapper_error_ = 0;
   }
-  // rst_n: every node inactive at WS_BYPASS, every model wrapper reset (WS_BYPASS, U safe)
+  // rst_n: every node inactive at WS_BYPASS, every wrapper reset (WS_BYPASS, U safe, S kept)
   void reset();
   // NET_OWNER changed while a pattern was partly sent: the hosts abandon it
   void abort_pattern();
@@ -405,7 +404,8 @@ class ScanBench {
 
   // Logic BIST, link side. accept_lbist takes an LBIST from the network owner (the caller
   // checks the owner) and applies the refusal rules of the payload, of a partly sent
-  // pattern, of a run in progress and of a host named under a serial instruction. busy: 0 clear, 1 set, -1 either (two reasons meet).
+  // pattern, of a run in progress and of a host named under a serial instruction. busy: 0
+  // clear, 1 set, -1 either (two reasons meet).
   struct LbistVerdict {
     bool refused = false;
     int busy = 0;
@@ -531,7 +531,6 @@ class ScanBench {
     int wir_step = -1;              // cycle within a WIR load at the pins, -1 outside
     int wir_opcode = 0;
     int wir_readback = 0;
-    int64_t wir_base = -1;          // first load cycle minus the node index, per CONFIG
     uint64_t wir_end = 0;           // last cycle of the latest load
     int64_t wir_config = -1;        // CONFIG of the load in progress
     int64_t gap_config = -1;        // CONFIG whose root gap the host's next action must respect
