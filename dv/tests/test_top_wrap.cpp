@@ -129,7 +129,7 @@ CPN_TEST(wrap_w1_extest) {
   const std::vector<int>& nodes = wrap.nodes;
   const int m = static_cast<int>(nodes.size());
   const int patterns = h.cfg().num_nodes > 8 ? 6 : 10;
-  set_driver(h, 0x0B);
+  wrap.set_driver(0x0B);
 
   InterconnectFault stuck;
   stuck.kind = h.random(2) ? InterconnectFault::STUCK_1 : InterconnectFault::STUCK_0;
@@ -144,6 +144,7 @@ CPN_TEST(wrap_w1_extest) {
   const std::vector<std::pair<const char*, std::vector<InterconnectFault>>> runs = {
       {"fault-free", {}}, {"stuck-at", {stuck}}, {"bridge", {bridge}}};
 
+  std::vector<InterconnectFault> faults_before;
   for (const bool serial : {true, false}) {
     const int instruction = serial ? WS_EXTEST : WP_EXTEST;
     h.info("%s on nodes %d to %d (%d wrapped)", op_name(instruction), wrap.first(), wrap.last(), m);
@@ -154,19 +155,21 @@ CPN_TEST(wrap_w1_extest) {
       if (!faults.empty()) h.info("%s: %s", what.c_str(), fault_text(faults[0]).c_str());
       set_faults(h, faults);
       h.scan().reset_counters();
+      const uint32_t first_pattern = h.scan().patterns_sent();
       if (!h.check(wrap.run(patterns), "%s: the patterns did not finish as the model predicts", what.c_str()))
         break;
       const std::vector<FailingShift> failing = wrap.failing();
-      h.info("%s: %zu failing shifts predicted and logged, %llu FAIL_LOG packets", what.c_str(),
-             failing.size(), static_cast<unsigned long long>(h.scan().fail_logs_seen()));
-      if (faults.empty()) {
-        h.check(failing.empty(), "%s: %zu failing shifts without a fault", what.c_str(), failing.size());
-      } else {
-        h.check(!failing.empty(), "%s: the fault was not found in %d patterns", what.c_str(), patterns);
-        check_fault_shifts(h, nodes, failing, faults, serial, what.c_str());
-      }
+      const size_t own =
+          check_fault_shifts(h, nodes, failing, faults, faults_before, first_pattern, serial, what.c_str());
+      h.info("%s: %zu failing shifts predicted and logged, %zu after the first pattern, %llu FAIL_LOG packets",
+             what.c_str(), failing.size(), own, static_cast<unsigned long long>(h.scan().fail_logs_seen()));
+      if (faults.empty())
+        h.check(own == 0, "%s: %zu failing shifts without a fault", what.c_str(), own);
+      else
+        h.check(own > 0, "%s: the fault was not found in %d patterns", what.c_str(), patterns);
       wrap.check_registers(what.c_str());
       wrap.clear_sticky();
+      faults_before = faults;
     }
     set_faults(h, {});
   }
@@ -178,7 +181,7 @@ CPN_TEST(wrap_w1_extest) {
 // inputs from each pattern's own update.
 CPN_TEST(wrap_w2_intest) {
   WrapSession wrap(h);
-  set_driver(h, static_cast<uint32_t>(h.random(32)));
+  wrap.set_driver(static_cast<uint32_t>(h.random(32)));
   for (const int instruction : {WS_INTEST, WP_INTEST}) {
     for (const int capture : {2, 5}) {
       h.info("%s with C = %d", op_name(instruction), capture);
@@ -272,7 +275,7 @@ CPN_TEST(wrap_w4_lbist_held) {
   wrap.configure(plans, true);
   h.sender().flush(100000);
   h.cycles(100);
-  toggle_driver(h);
+  wrap.toggle_driver();
   auto watch = std::make_shared<HeldWatch>();
   watch->node = node;
   watch->held = SAFE_OUTPUTS;
@@ -287,7 +290,8 @@ CPN_TEST(wrap_w4_lbist_held) {
   h.check(watch->input_changes * 2 > watch->cycles, "the driver did not toggle node %d's inputs", node);
 
   h.info("WS_PRELOAD loads the update stage, then WS_CLAMP");
-  set_driver(h, static_cast<uint32_t>(h.random(32)));
+  wrap.sync();
+  wrap.set_driver(static_cast<uint32_t>(h.random(32)));
   plans[0] = host(node, WS_PRELOAD, length, 2);
   wrap.configure(plans, true);
   h.scan().reset_counters();
@@ -298,7 +302,7 @@ CPN_TEST(wrap_w4_lbist_held) {
   wrap.configure(plans, true);
   h.sender().flush(100000);
   h.cycles(100);
-  toggle_driver(h);
+  wrap.toggle_driver();
   watch->held = clamped;
   watch->cycles = watch->wrong = watch->input_changes = 0;
   monitor->enabled = true;
@@ -307,7 +311,7 @@ CPN_TEST(wrap_w4_lbist_held) {
   h.check(watch->wrong == 0, "neighbours of node %d saw other values than the clamped %02x in %llu cycles", node,
           clamped, static_cast<unsigned long long>(watch->wrong));
   h.check(watch->input_changes * 2 > watch->cycles, "the driver did not toggle node %d's inputs", node);
-  set_driver(h, 0);
+  wrap.set_driver(0);
   wrap.check_registers("end");
 }
 
@@ -317,7 +321,7 @@ CPN_TEST(wrap_w4_lbist_held) {
 CPN_TEST(wrap_w5_reset_upset) {
   WrapSession wrap(h);
   h.set_ingress_valid_probability(1.0);
-  set_driver(h, 0x0D);
+  wrap.set_driver(0x0D);
   std::vector<HostPlan> plans = {host(wrap.nodes[0], WP_INTEST, 10, 3), host(wrap.nodes[1], WS_EXTEST, 10, 2),
                                  host(wrap.nodes[2], WS_INTEST, 10, 4)};
   if (wrap.bare >= 0) plans.push_back(host(wrap.bare, WS_BYPASS, 10, 2));
@@ -339,6 +343,7 @@ CPN_TEST(wrap_w5_reset_upset) {
   h.cycles(3);
   h.sender().restart(0);
   wrap.scan.resync();
+  wrap.sync();
   h.set_rst_n(true);
   for (int k : wrap.nodes)
     h.check(h.scan().wrapper(k).decoded() == WS_BYPASS, "model wrapper of node %d not in WS_BYPASS after rst_n",
@@ -408,7 +413,7 @@ CPN_TEST(wrap_w5_reset_upset) {
 CPN_TEST(wrap_w6_back_to_back) {
   WrapSession wrap(h);
   const int internal = 8;
-  set_driver(h, 0x16);
+  wrap.set_driver(0x16);
   auto plans_of = [&](int a, int b, int c) {
     std::vector<HostPlan> plans = {host(wrap.nodes[0], a, internal, 2 + static_cast<int>(h.random(3))),
                                    host(wrap.nodes[1], b, internal, 2 + static_cast<int>(h.random(3))),
@@ -431,7 +436,7 @@ CPN_TEST(wrap_w6_back_to_back) {
   h.info("LBIST right behind a CONFIG that changes every instruction");
   const int patterns = 8;
   const int capture = 3;
-  std::vector<HostPlan> plans = plans_of(WS_SAFE, WP_INTEST, WS_CLAMP);
+  std::vector<HostPlan> plans = plans_of(WS_CLAMP, WP_INTEST, WS_SAFE);
   for (HostPlan& plan : plans) plan.capture = capture;
   int frames = 0, frame_bits = 0;
   auto list = wrap.records(plans, &frames, &frame_bits);
@@ -474,7 +479,7 @@ CPN_TEST(wrap_preload_clamp) {
   wrap.configure(plans, true);
   h.sender().flush(100000);
   h.cycles(60);
-  toggle_driver(h);
+  wrap.toggle_driver();
   monitor->enabled = true;
   h.scan().reset_counters();
   wrap.run(3);
@@ -506,7 +511,7 @@ CPN_TEST(wrap_preload_clamp) {
   h.check(watch->wrong == 0 && watch->cycles > 0, "node %d did not hold %02x under WS_CLAMP (%llu of %llu cycles)",
           target, outputs, static_cast<unsigned long long>(watch->wrong),
           static_cast<unsigned long long>(watch->cycles));
-  set_driver(h, 0);
+  wrap.set_driver(0);
   wrap.check_registers("end");
 }
 
@@ -518,10 +523,10 @@ CPN_TEST(wrap_bypass_transparent) {
   auto transparency = std::make_shared<Transparency>();
   transparency->nodes = {target};
   auto monitor = watch_transparent(h, transparency);
-  auto drive = add_monitor(h, [&h] { set_driver(h, static_cast<uint32_t>(h.random(32))); });
+  auto drive = add_monitor(h, [&h] { h.set_driver(static_cast<uint32_t>(h.random(32)), false); });
 
   std::vector<HostPlan> plans = {host(wrap.nodes[0], WS_BYPASS, 11, 1), host(wrap.nodes[1], WP_INTEST, 9, 3),
-                                 host(wrap.nodes[2], WS_EXTEST, 9, 2)};
+                                 host(wrap.nodes[2], WS_INTEST, 9, 2)};
   plans[0].ce_mask = static_cast<uint32_t>(h.random(1ull << 32)) | 1u;
   if (wrap.bare >= 0) plans.push_back(host(wrap.bare, WS_BYPASS, 12, 4));
   wrap.configure(plans, true);
@@ -533,7 +538,7 @@ CPN_TEST(wrap_bypass_transparent) {
   wrap.run(4, 0.02);
   monitor->enabled = false;
   drive->enabled = false;
-  set_driver(h, 0);
+  wrap.set_driver(0);
   h.info("%llu cycles watched, core state of node %d changed in %llu", static_cast<unsigned long long>(transparency->cycles),
          target, static_cast<unsigned long long>(transparency->state_changes));
   h.check(transparency->wrong == 0, "node %d under WS_BYPASS was not transparent in %llu cycles", target,
@@ -547,7 +552,7 @@ CPN_TEST(wrap_bypass_transparent) {
 // a bare host in every pattern
 CPN_TEST(wrap_switch_serial_parallel) {
   WrapSession wrap(h);
-  set_driver(h, static_cast<uint32_t>(h.random(32)));
+  wrap.set_driver(static_cast<uint32_t>(h.random(32)));
   const int rounds[][3] = {{WS_INTEST, WP_INTEST, WS_EXTEST},
                            {WP_INTEST, WS_INTEST, WP_EXTEST},
                            {WS_EXTEST, WP_EXTEST, WS_INTEST},
@@ -579,7 +584,7 @@ CPN_TEST(wrap_switch_serial_parallel) {
 // one pattern, with C = 1 at the functional one
 CPN_TEST(wrap_mixed_hosts) {
   WrapSession wrap(h);
-  set_driver(h, 0x09);
+  wrap.set_driver(0x09);
   std::vector<HostPlan> plans = {host(wrap.nodes[0], WP_INTEST, 6, 2), host(wrap.nodes[1], WS_EXTEST, 6, 3),
                                  host(wrap.nodes[2], WS_BYPASS, 11, 1)};
   if (wrap.bare >= 0) {
@@ -610,7 +615,7 @@ CPN_TEST(wrap_mixed_hosts) {
 // beside a compressed functional host and an uncompressed bare one
 CPN_TEST(wrap_compressed_intest) {
   WrapSession wrap(h);
-  set_driver(h, 0x12);
+  wrap.set_driver(0x12);
   for (const int inputs : {4, 8, 1}) {
     std::vector<HostPlan> plans = {host(wrap.nodes[0], WP_INTEST, 10, 3), host(wrap.nodes[1], WS_BYPASS, 8, 2),
                                    host(wrap.nodes[2], WP_INTEST, 6, 2)};
@@ -705,7 +710,7 @@ CPN_TEST(wrap_readback_error) {
   if (!h.check(wrap.bare >= 0, "no bare node in this configuration")) return;
   const int internal = 6;
   const int bare = wrap.bare;
-  set_driver(h, 0x05);
+  wrap.set_driver(0x05);
   auto plans_of = [&](int bare_instruction, int wrapped_instruction) {
     std::vector<HostPlan> plans;
     for (int k : wrap.nodes) plans.push_back(host(k, wrapped_instruction, internal, 2));

@@ -38,13 +38,14 @@ CPN_TEST(wrap_flight_mailbox) {
   stuck.node = wrap.first();
   stuck.bit = 1;
   set_faults(h, {stuck});
-  set_driver(h, 0x1F);
+  wrap.set_driver(0x1F);
   h.scan().reset_counters();
+  const uint32_t first_pattern = h.scan().patterns_sent();
   wrap.run(8);
   const std::vector<FailingShift> failing = wrap.failing();
-  h.info("%zu failing shifts predicted and logged", failing.size());
-  h.check(!failing.empty(), "the stuck-at was not found through the stream port");
-  check_fault_shifts(h, wrap.nodes, failing, {stuck}, true, "flight EXTEST");
+  const size_t own = check_fault_shifts(h, wrap.nodes, failing, {stuck}, {}, first_pattern, true, "flight EXTEST");
+  h.info("%zu failing shifts predicted and logged, %zu after the first pattern", failing.size(), own);
+  h.check(own > 0, "the stuck-at was not found through the stream port");
   wrap.check_registers("EXTEST through the stream port");
   set_faults(h, {});
   wrap.clear_sticky();

@@ -105,8 +105,6 @@ inline std::pair<int, int> input_cell_exit(int input, bool serial, int channels)
 inline bool set_faults(Harness& h, const std::vector<InterconnectFault>& faults) {
   return h.check(h.set_interconnect_faults(faults), "the harness refused %zu interconnect faults", faults.size());
 }
-inline void set_driver(Harness& h, uint32_t value) { h.set_driver(value & 0x1F, false); }
-inline void toggle_driver(Harness& h) { h.set_driver(h.driver_value(), true); }
 
 struct FuncSample {
   uint32_t func_in = 0;
@@ -171,15 +169,33 @@ class WrapSession {
             static_cast<unsigned long long>(h.scan().wrapped()), h.cfg().cfg_sel);
     for (int k = 0; k < h.cfg().num_nodes && bare < 0; ++k)
       if (!h.scan().is_wrapped(k)) bare = k;
+    scan.gen.set_wrapped(h.wrapped_mask());
   }
+
+  // Driver of w_0's inputs 0 to 4, in the testbench, the model and the generator. The
+  // generator takes the driver as constant, so no pattern whose expect bits depend on it
+  // runs while it toggles.
+  void set_driver(uint32_t value) {
+    h.set_driver(value & 0x1F, false);
+    scan.gen.set_driver(value & 0x1F);
+  }
+  void toggle_driver() { h.set_driver(h.driver_value(), true); }
+
+  // The generator takes cores and wrappers from the model, after a logic BIST run or rst_n
+  void sync() { scan.gen.sync(h.scan()); }
 
   int chains() const { return h.cfg().channels - 2; }
   int first() const { return nodes.front(); }
   int last() const { return nodes.back(); }
   bool wrapped(int node) const { return h.scan().is_wrapped(node); }
 
-  // Every chain of a node one length
-  void set_chains(int node, int length) { scan.set_all_chains(node, length); }
+  // Every chain of a node one length. A chain that has the length already is left alone,
+  // because setting it changes the core's state between edges.
+  void set_chains(int node, int length) {
+    for (int c = 0; c < h.cfg().channels; ++c)
+      if (h.scan().pin_core(node).chain_length(c) != length || scan.gen.core(node).chain_length(c) != length)
+        scan.set_chain(node, c, length);
+  }
 
   NodeConfig record(const HostPlan& plan, int offset) const {
     if (!plan.active) {
@@ -309,23 +325,36 @@ class WrapSession {
   int bare = -1;           // first bare node
 };
 
-// Model failing shifts of a fault run checked against the sinks the contract gives the
-// faults: every failing shift is at a sink node, at the shift and channel where one of the
-// node's faulted input cells leaves the wrapper
-inline bool check_fault_shifts(Harness& h, const std::vector<int>& nodes,
-                               const std::vector<FailingShift>& failing,
-                               const std::vector<InterconnectFault>& faults, bool serial,
-                               const char* what) {
+// Input cells that a fault set reaches, as (node, shift, channel mask) exits
+inline std::set<Sink> fault_sinks(const std::vector<int>& nodes, const std::vector<InterconnectFault>& faults) {
   std::set<Sink> sinks;
   for (const InterconnectFault& fault : faults) {
     for (const Sink& sink : net_sinks(nodes, fault.node, fault.bit)) sinks.insert(sink);
     if (fault.kind == InterconnectFault::BRIDGE)
       for (const Sink& sink : net_sinks(nodes, fault.other_node, fault.other_bit)) sinks.insert(sink);
   }
+  return sinks;
+}
+
+// Model failing shifts of an EXTEST run checked against the sinks the contract gives the
+// faults: every failing shift is at a sink node, at the shift and channel where one of the
+// node's faulted input cells leaves the wrapper. A pattern unloads the capture of the one
+// before, so the run's first pattern (first_pattern) answers to the faults of the run
+// before. Returns the failing shifts of the later patterns, which show this run's faults.
+inline size_t check_fault_shifts(Harness& h, const std::vector<int>& nodes,
+                                 const std::vector<FailingShift>& failing,
+                                 const std::vector<InterconnectFault>& faults,
+                                 const std::vector<InterconnectFault>& faults_before, uint32_t first_pattern,
+                                 bool serial, const char* what) {
+  const std::set<Sink> sinks = fault_sinks(nodes, faults);
+  const std::set<Sink> sinks_before = fault_sinks(nodes, faults_before);
   int stray = 0;
+  size_t own = 0;
   for (const FailingShift& shift : failing) {
+    const bool first = shift.pattern == first_pattern;
+    own += !first;
     uint32_t allowed = 0;
-    for (const Sink& sink : sinks) {
+    for (const Sink& sink : first ? sinks_before : sinks) {
       if (sink.node != shift.node) continue;
       const auto [index, channel] = input_cell_exit(sink.input, serial, h.cfg().channels);
       if (index == shift.index) allowed |= 1u << channel;
@@ -335,7 +364,7 @@ inline bool check_fault_shifts(Harness& h, const std::vector<int>& nodes,
              "outside the faulted input cells",
              what, shift.index, shift.pattern, shift.node, shift.xor_vector);
   }
-  return stray == 0;
+  return own;
 }
 
 }  // namespace wrap_test
