@@ -273,8 +273,7 @@ CPN_TEST(wrap_w4_lbist_held) {
   h.info("WS_SAFE at node %d", node);
   plans[0] = host(node, WS_SAFE, length, capture);
   wrap.configure(plans, true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   wrap.toggle_driver();
   auto watch = std::make_shared<HeldWatch>();
   watch->node = node;
@@ -300,8 +299,7 @@ CPN_TEST(wrap_w4_lbist_held) {
   const uint32_t clamped = h.scan().wrapper(node).update_outputs();
   plans[0] = host(node, WS_CLAMP, length, capture);
   wrap.configure(plans, true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   wrap.toggle_driver();
   watch->held = clamped;
   watch->cycles = watch->wrong = watch->input_changes = 0;
@@ -344,6 +342,7 @@ CPN_TEST(wrap_w5_reset_upset) {
   h.sender().restart(0);
   wrap.scan.resync();
   wrap.sync();
+  wrap.forget_loads();
   h.set_rst_n(true);
   for (int k : wrap.nodes)
     h.check(h.scan().wrapper(k).decoded() == WS_BYPASS, "model wrapper of node %d not in WS_BYPASS after rst_n",
@@ -376,8 +375,7 @@ CPN_TEST(wrap_w5_reset_upset) {
   std::vector<HostPlan> held;
   for (int k : wrap.nodes) held.push_back(host(k, k == target ? WS_CLAMP : WS_BYPASS, 10, 2, k == target));
   wrap.configure(held, true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   auto watch = std::make_shared<HeldWatch>();
   watch->node = target;
   watch->held = h.scan().wrapper(target).update_outputs();
@@ -402,8 +400,7 @@ CPN_TEST(wrap_w5_reset_upset) {
   h.info("the next load reads WS_CLAMP back");
   held[1].instruction = WS_SAFE;
   wrap.configure(held, true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   wrap.check_registers("after the upsets");
   h.check(h.scan().wrapper_error() == 0, "the model flags a wrapper error after outvoted upsets");
 }
@@ -440,6 +437,7 @@ CPN_TEST(wrap_w6_back_to_back) {
   for (HostPlan& plan : plans) plan.capture = capture;
   int frames = 0, frame_bits = 0;
   auto list = wrap.records(plans, &frames, &frame_bits);
+  wrap.expect_loads(list);
   wrap.scan.configure(frames, frame_bits, list, true, false);
   std::vector<int> hosts;
   for (const auto& entry : list) hosts.push_back(entry.first);
@@ -477,8 +475,7 @@ CPN_TEST(wrap_preload_clamp) {
   for (int k : wrap.nodes) plans.push_back(host(k, k == target ? WS_PRELOAD : WS_BYPASS, internal, 2));
   if (wrap.bare >= 0) plans.push_back(host(wrap.bare, WS_BYPASS, internal, 2));
   wrap.configure(plans, true);
-  h.sender().flush(100000);
-  h.cycles(60);
+  wrap.settle();
   wrap.toggle_driver();
   monitor->enabled = true;
   h.scan().reset_counters();
@@ -496,8 +493,7 @@ CPN_TEST(wrap_preload_clamp) {
     else if (wrap.wrapped(plan.node)) plan.instruction = plan.node == wrap.first() ? WP_INTEST : WS_INTEST;
   }
   wrap.configure(plans, true);
-  h.sender().flush(100000);
-  h.cycles(60);
+  wrap.settle();
   h.check(h.scan().predicted_core_in(target) == inputs, "model core inputs %02x under WS_CLAMP, preloaded %02x",
           h.scan().predicted_core_in(target), inputs);
   auto watch = std::make_shared<HeldWatch>();
@@ -530,8 +526,7 @@ CPN_TEST(wrap_bypass_transparent) {
   plans[0].ce_mask = static_cast<uint32_t>(h.random(1ull << 32)) | 1u;
   if (wrap.bare >= 0) plans.push_back(host(wrap.bare, WS_BYPASS, 12, 4));
   wrap.configure(plans, true);
-  h.sender().flush(100000);
-  h.cycles(60);
+  wrap.settle();
   drive->enabled = true;
   monitor->enabled = true;
   h.scan().reset_counters();
@@ -720,16 +715,14 @@ CPN_TEST(wrap_readback_error) {
 
   h.info("WS_EXTEST at the bare node %d reads back WS_BYPASS, which it loaded last", bare);
   wrap.configure(plans_of(WS_EXTEST, WP_INTEST), true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   h.check(h.scan().wrapper_error() == 0, "model flags %016llx after the first load",
           static_cast<unsigned long long>(h.scan().wrapper_error()));
   wrap.check_registers("first load");
 
   h.info("WS_SAFE at node %d reads back WS_BYPASS where WS_EXTEST was loaded", bare);
   wrap.configure(plans_of(WS_SAFE, WS_INTEST), true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   h.check(h.scan().wrapper_error() == 1ull << bare, "model flags %016llx, expected host %d from the readback",
           static_cast<unsigned long long>(h.scan().wrapper_error()), bare);
   wrap.check_registers("after the readback mismatch");
@@ -746,16 +739,14 @@ CPN_TEST(wrap_readback_error) {
 
   h.info("a mismatch again, then a load that reads back what was loaded");
   wrap.configure(plans_of(WS_CLAMP, WP_EXTEST), true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   wrap.check_registers("second mismatch");
   h.check(h.scan().wrapper_error() == 1ull << bare, "model flags %016llx after the second mismatch",
           static_cast<unsigned long long>(h.scan().wrapper_error()));
   wrap.clear_sticky();
   wrap.configure(plans_of(WS_CLAMP, WS_EXTEST), true);
   wrap.configure(plans_of(WS_CLAMP, WS_BYPASS), true);
-  h.sender().flush(100000);
-  h.cycles(100);
+  wrap.settle();
   h.check(h.scan().wrapper_error() == 0, "model flags %016llx after loads at the wrapped nodes only",
           static_cast<unsigned long long>(h.scan().wrapper_error()));
   wrap.check_registers("after clean loads");

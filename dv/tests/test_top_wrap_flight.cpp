@@ -32,7 +32,7 @@ CPN_TEST(wrap_flight_mailbox) {
     plans.push_back(plan);
   }
   wrap.configure(plans, true);
-  h.sender().flush(100000);
+  wrap.settle();
   InterconnectFault stuck;
   stuck.kind = InterconnectFault::STUCK_0;
   stuck.node = wrap.first();
@@ -65,6 +65,7 @@ CPN_TEST(wrap_flight_mailbox) {
   int frames = 0, frame_bits = 0;
   auto list = wrap.records(plans, &frames, &frame_bits);
   const uint64_t loads = h.scan().wir_loads_seen();
+  wrap.expect_loads(list);
   flight_test::mailbox_config(wrap.scan, mailbox, frames, frame_bits, list, true);
   auto ack = mailbox_receive(h);
   h.check(ack && ack->header.type == PKT_ACK && decode_ack(*ack).type == PKT_CONFIG,
@@ -95,8 +96,9 @@ CPN_TEST(wrap_flight_mailbox) {
     std::vector<HostPlan> with_bare = plans;
     with_bare.push_back(bare);
     list = wrap.records(with_bare, &frames, &frame_bits);
+    wrap.expect_loads(list);
     flight_test::mailbox_config(wrap.scan, mailbox, frames, frame_bits, list, false);
-    h.cycles(200);
+    wrap.settle();
   }
   h.check(h.scan().wrapper_error() == 1ull << wrap.bare, "model flags %016llx, expected host %d",
           static_cast<unsigned long long>(h.scan().wrapper_error()), wrap.bare);

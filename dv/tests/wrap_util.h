@@ -245,12 +245,41 @@ class WrapSession {
   uint32_t configure(const std::vector<HostPlan>& plans, bool ack_req = false) {
     int frames = 0, frame_bits = 0;
     auto list = records(plans, &frames, &frame_bits);
+    expect_loads(list);
     for (const auto& [k, node] : list)
       if (node.active)
         h.info("  host %d: %s, w = %d, L = %d, C = %d%s%s", k, op_name(node.instruction), node.channels,
              node.length, node.capture, node.compare ? ", compare" : "",
              node.compressed ? ", compressed" : "");
     return scan.configure(frames, frame_bits, list, true, ack_req);
+  }
+
+  // Counts the WIR loads a CONFIG will make: one at every named node whose instruction
+  // differs from the one queued before
+  void expect_loads(const std::vector<std::pair<int, NodeConfig>>& list) {
+    if (queued.empty()) {
+      queued.resize(h.cfg().num_nodes);
+      for (int k = 0; k < h.cfg().num_nodes; ++k) queued[k] = h.scan().instruction(k);
+      loads_due = h.scan().wir_loads_seen();
+    }
+    for (const auto& [k, node] : list) {
+      if (k >= h.cfg().num_nodes) continue;
+      loads_due += node.instruction != queued[k];
+      queued[k] = node.instruction;
+    }
+  }
+  // After rst_n every node is at WS_BYPASS again
+  void forget_loads() { queued.clear(); }
+
+  // Waits until every CONFIG queued has been sent and every WIR load it makes has ended
+  bool settle(uint64_t max_cycles = 100000) {
+    h.sender().flush(max_cycles);
+    const bool done = h.wait_until([this] { return h.scan().wir_loads_seen() >= loads_due; }, max_cycles,
+                                   "the WIR loads of the CONFIGs sent");
+    h.cycles(4);
+    return h.check(done && h.scan().wir_loads_seen() == loads_due, "%llu WIR loads seen, %llu expected",
+                   static_cast<unsigned long long>(h.scan().wir_loads_seen()),
+                   static_cast<unsigned long long>(loads_due));
   }
 
   // Streams patterns and waits until the model has seen every shift, window and log
@@ -323,6 +352,8 @@ class WrapSession {
   ScanSession scan;
   std::vector<int> nodes;  // wrapped nodes in chain order
   int bare = -1;           // first bare node
+  std::vector<int> queued;  // instruction of every node after the CONFIGs queued
+  uint64_t loads_due = 0;
 };
 
 // Input cells that a fault set reaches, as (node, shift, channel mask) exits
