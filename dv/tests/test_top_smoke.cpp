@@ -120,9 +120,14 @@ CPN_TEST(regs_basic) {
   h.reg_write(0x04, 16u << 4);
 
   h.info("unlisted address answered with an error and zero");
-  RegResult missing = h.reg_access(0x0B * 4, false, 0);
-  h.check(missing.error && missing.data == 0, "read of offset 0x0B: error %d data %08x",
+  RegResult missing = h.reg_access(0x0E * 4, false, 0);
+  h.check(missing.error && missing.data == 0, "read of offset 0x0E: error %d data %08x",
           missing.error, missing.data);
+  for (uint32_t offset : {0x0Au, 0x0Bu}) {
+    RegResult flags = h.reg_access(offset * 4, false, 0);
+    h.check(!flags.error && flags.data == 0, "WRAP_ERR read at offset 0x%02X: error %d data %08x",
+            offset, flags.error, flags.data);
+  }
 
   h.info("IRQ_ENABLE holds its value, ERR counters start at zero");
   h.reg_write(0x34, 0x5);
