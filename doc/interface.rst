@@ -1644,14 +1644,16 @@ keeps it set. ``STATUS.WRAPPER_ERROR`` is the OR of every host's flag, and
 opcode counts as loaded whatever the readback gave.
 
 When the end-of-configuration marker leaves the root in cycle t, host k's
-load occupies cycles t + k + 3 to t + k + 8. After the end marker of a
+load occupies cycles t + k + 3 to t + k + 8, and a readback mismatch shows
+in the host's flag from cycle t + k + 9 at the latest. After the end marker of a
 CONFIG that changes the instruction of any node, the root sends nothing
 (data, records, end markers, capture, abort or logic BIST markers) for
 WIR_GAP = 8 cycles, so the next word leaves no earlier than cycle t + 9 and
 reaches host k after its load has ended. A CONFIG that changes no
 instruction adds no gap. An instruction changes at a node whether or not
 the node is active, so a core can be put into WS_SAFE while its host takes no
-part in patterns.
+part in patterns. A node that ``clear_others`` makes inactive keeps its
+instruction.
 
 Serial instructions
 ^^^^^^^^^^^^^^^^^^^
