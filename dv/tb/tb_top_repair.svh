@@ -46,9 +46,9 @@
 
   // Root registers: copies reported at every edge while one is watched, and an upset of
   // one bit of one copy for a quarter cycle from the falling edge
-  localparam int ROOT_BITS = 384;
-  localparam int ROOT_TABLE_BITS = 5 * NODES + 1;
-  localparam int ROOT_GEOMETRY_BITS = 47;
+  localparam int ROOT_BITS = 640;
+  localparam int ROOT_TABLE_BITS = 9 * NODES + 1;
+  localparam int ROOT_GEOMETRY_BITS = 48;
 
   import "DPI-C" function void cpn_repair_root_copies(
     input int target,

@@ -46,7 +46,7 @@ class RepairHooks {
   void dpi_root_poll(int* target, int* copy, int* bit);
 
  private:
-  static constexpr int kRootWords = 12;
+  static constexpr int kRootWords = 20;
   using RootCopy = std::array<uint32_t, kRootWords>;
   void check_root_upset();
 
