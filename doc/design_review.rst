@@ -543,6 +543,99 @@ design.
      - ``measure_compress_ratio`` and ``measure_compress_mixed`` (top,
        simulator), ``measure_stream_crc`` and ``measure_stream_rs16``
 
+Core wrappers
+-------------
+
+The core wrapper plan was reviewed against the requirements and the rest of
+the plan by one reader, who worked cases in which a wrapped core meets the
+scan network, the capture window, logic BIST and resets. The 4-node tests
+run in both builds (configurations 0 and 8), and the 64-node tests in the
+simulator (configurations 3 and 10).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Cores A (node 3) and B (node 2) in WS_EXTEST with C_k = 2, A's output
+       wired to B's input. Host k's window starts in cycle t + k + 3 after
+       the marker leaves the root, so B captures at the edge at which A
+       updates and sees the value of the previous pattern. With 64 nodes
+       the skew between hosts reaches 63 cycles, more than any C_k.
+     - high
+     - Under a test instruction host k delays its window by N - 1 - k
+       cycles, so every such host updates in cycle t + N + 2 and captures
+       in cycle t + N + 3, and the root adds N - 1 cycles to G of such a
+       pattern.
+     - ``wrap_w1_extest`` (configurations 0, 8, 3 and 10): serial and
+       parallel EXTEST between wrapped cores linked downstream and upstream,
+       the first and last node among them, a stuck-at and a bridging fault
+       each found and the fault-free run passing
+   * - W2
+     - Node 5 in WS_INTEST with C_k = 2. UpdateWR and the core's capture
+       share the first window cycle, so the core captures from the previous
+       pattern's inputs, steps twice and answers the previous pattern.
+       Internal chains under WP_INTEST have the same wrong first edge.
+     - high
+     - The first window cycle pulses UpdateWR alone, and the core's capture
+       and clock enable start in the second cycle together with CaptureWR,
+       so the core sees C_k - 1 capture cycles.
+     - ``wrap_w2_intest``: WS_INTEST and WP_INTEST on a core with state,
+       two patterns of different stimulus back to back, responses from the
+       model
+   * - W3
+     - A CONFIG puts node 4 in WP_EXTEST with C_k = 1. UpdateWR pulses but
+       CaptureWR, due in the second cycle, never does, so no interconnect
+       value is captured and every interconnect fault escapes.
+     - medium
+     - Every test instruction needs C_k of at least 2, and the root refuses
+       a CONFIG with less.
+     - ``wrap_w3_capture_one``: C_k = 1 refused with REFUSED, no
+       configuration change and no WIR load, C_k = 2 accepted
+   * - W4
+     - Node 5 runs logic BIST under WS_SAFE while node 4 carries traffic.
+       Only node 5's outputs are held, so in each capture window its flops
+       load node 4's live values and a good core's signature differs from
+       the model's.
+     - high
+     - WS_CLAMP drives the core's inputs from the WBR update stage and
+       WS_SAFE from the safe values, as well as its outputs, and the model
+       includes those values in the expected signature.
+     - ``wrap_w4_lbist_held``: logic BIST under WS_SAFE and under WS_CLAMP
+       after WS_PRELOAD with the neighbour's outputs toggling every cycle,
+       signatures from the model, the neighbours seeing only the held
+       values in every cycle
+   * - W5
+     - An upset in a host flop that drives WRSTN pulses it low during a
+       run, the voted WIR's three copies reset together, and the core
+       returns to its functional connections full of test data.
+     - medium
+     - WRSTN is the host's synchronized reset net with no flop of its own,
+       so only a fabric reset returns the wrappers to WS_BYPASS. The
+       specification tells the integrator to reset a core left with test
+       data, and the WIR readback of the next load reports a wrapper left
+       in the wrong instruction.
+     - ``wrap_w5_reset_upset``: reset of ``clk`` mid-pattern under a test
+       instruction, every wrapper in WS_BYPASS with functional
+       connections, a pattern in the first cycle after, and an upset forced
+       in one WIR copy corrected with no output change
+   * - W6
+     - A second CONFIG's end marker, or an LBIST start marker, sent right
+       behind a CONFIG that changed an instruction reaches a host while its
+       WIR load still runs, since the gap covered data words only.
+     - low
+     - After a CONFIG that changes any instruction the root sends nothing
+       at all for WIR_GAP = 8 cycles, so every WIR load has ended before the
+       next word of any kind reaches its host.
+     - ``wrap_w6_back_to_back``: two instruction-changing CONFIGs back to
+       back and an LBIST right after one, the WIR loads and the run checked
+       by the model
+
 Budgets
 -------
 
