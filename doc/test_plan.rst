@@ -786,6 +786,141 @@ compare and compacted log entries, and the changes between modes
      - A logic BIST run starts on a host configured compressed
      - ``compress_lbist`` (cfg0)
 
+Core wrappers
+~~~~~~~~~~~~~
+
+Every instruction in force, every cell path of the specification's paths
+table, the WIR and WBY operations, the host's WIR load and readback, the
+test-instruction window at the first and last host, and the root's refusals
+and gaps. The wrapper points are bound to ``cpn_wrapper``, which the top
+testbench places around the core models of nodes 0, 1 and 3 in
+configurations 0 and 8, and which the wrapper unit testbench also compiles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Point
+     - What it shows
+     - Test
+   * - ``cp_wrap_ws_bypass``
+     - WS_BYPASS loaded over another instruction
+     - ``wrap_w6_back_to_back`` (cfg0)
+   * - ``cp_wrap_ws_preload``
+     - WS_PRELOAD in force
+     - ``wrap_preload_clamp`` (cfg0)
+   * - ``cp_wrap_ws_extest``
+     - WS_EXTEST in force
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wrap_ws_intest``
+     - WS_INTEST in force
+     - ``wrap_w2_intest`` (cfg0)
+   * - ``cp_wrap_ws_clamp``
+     - WS_CLAMP in force
+     - ``wrap_preload_clamp`` (cfg0)
+   * - ``cp_wrap_ws_safe``
+     - WS_SAFE in force
+     - ``wrap_w4_lbist_held`` (cfg0)
+   * - ``cp_wrap_wp_extest``
+     - WP_EXTEST in force
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wrap_wp_intest``
+     - WP_INTEST in force
+     - ``wrap_w2_intest`` (cfg0)
+   * - ``cp_wrap_unlisted``
+     - An unlisted opcode held in the WIR, acting as WS_BYPASS
+     - ``test-wrapper`` (wrapper unit testbench)
+   * - ``cp_wrap_wir_capture``
+     - The WIR shift stage captures the instruction
+     - ``wrap_w3_capture_one`` (cfg0)
+   * - ``cp_wrap_wir_shift``
+     - The WIR shifts
+     - ``wrap_w3_capture_one`` (cfg0)
+   * - ``cp_wrap_wir_update``
+     - A WIR update changes the instruction
+     - ``wrap_w3_capture_one`` (cfg0)
+   * - ``cp_wrap_wby_shift``
+     - WBY shifts
+     - ``test-wrapper`` (wrapper unit testbench)
+   * - ``cp_wrap_wbr_shift_serial``
+     - The WBR shifts between WSI and WSO
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wrap_wbr_shift_parallel``
+     - A WBR chain shifts on the WPP
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wrap_wbr_update``
+     - The WBR update stage takes the shift stage
+     - ``wrap_w2_intest`` (cfg0)
+   * - ``cp_wrap_in_capture_func``
+     - An input cell captures ``func_in``
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wrap_in_capture_update``
+     - An input cell captures its update stage
+     - ``wrap_w2_intest`` (cfg0)
+   * - ``cp_wrap_core_in_func``
+     - ``core_in`` follows a changing ``func_in``
+     - ``wrap_bypass_transparent`` (cfg0)
+   * - ``cp_wrap_core_in_update``
+     - ``core_in`` from the update stage
+     - ``wrap_preload_clamp`` (cfg0)
+   * - ``cp_wrap_core_in_safe``
+     - ``core_in`` at the safe value
+     - ``wrap_w4_lbist_held`` (cfg0)
+   * - ``cp_wrap_out_capture``
+     - An output cell captures ``core_out``
+     - ``wrap_w2_intest`` (cfg0)
+   * - ``cp_wrap_func_out_core``
+     - ``func_out`` follows a changing ``core_out``
+     - ``wrap_bypass_transparent`` (cfg0)
+   * - ``cp_wrap_func_out_update``
+     - ``func_out`` from the update stage
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wrap_func_out_safe``
+     - ``func_out`` at the safe value
+     - ``wrap_w4_lbist_held`` (cfg0)
+   * - ``cp_wsp_wir_load``
+     - A host's WIR load reaches its update
+     - ``wrap_w3_capture_one`` (cfg0)
+   * - ``cp_wsp_config_inactive``
+     - A WIR load starts at an inactive node
+     - ``wrap_w4_lbist_held`` (cfg0)
+   * - ``cp_wsp_readback_mismatch``
+     - A readback bit differs from the opcode loaded last
+     - ``wrap_readback_error`` (cfg0)
+   * - ``cp_wsp_serial_shift``
+     - A shift of channel 0 through the WSP
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wsp_error_cleared``
+     - A sticky-fail clear clears the wrapper-error flag
+     - ``wrap_readback_error`` (cfg0)
+   * - ``cp_wsp_window_first_node``
+     - A test-instruction window at host 0, delayed by N - 1 cycles
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_wsp_window_last_node``
+     - A test-instruction window at host N - 1, not delayed
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_root_refuse_unlisted``
+     - A CONFIG refused for an unlisted instruction
+     - ``wrap_refusals`` (cfg0)
+   * - ``cp_root_refuse_test_short``
+     - A CONFIG refused for a test instruction with C_k = 1
+     - ``wrap_w3_capture_one`` (cfg0)
+   * - ``cp_root_refuse_serial_wide``
+     - A CONFIG refused for a serial instruction with w_k above 1 or compression
+     - ``wrap_refusals`` (cfg0)
+   * - ``cp_root_cancel_marker``
+     - An end marker with cancel leaves the root
+     - ``wrap_refusals`` (cfg0)
+   * - ``cp_root_wir_gap_start``
+     - The root starts the WIR gap after an instruction change
+     - ``wrap_w6_back_to_back`` (cfg0)
+   * - ``cp_root_grown_gap``
+     - A pattern under a test instruction gets G grown by N - 1
+     - ``wrap_w1_extest`` (cfg0)
+   * - ``cp_root_lbist_refuse_serial``
+     - An LBIST refused for naming a host under a serial instruction
+     - ``wrap_refusals`` (cfg0)
+
 Cases without a cover point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
