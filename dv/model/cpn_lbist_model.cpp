@@ -106,6 +106,13 @@ void LbistSequence::step(uint32_t scan_out) {
 }
 
 void lbist_core_step(LbistSequence& sequence, CoreModel& core, int channels, LbistWrap* wrap) {
+  // A wrapped core with no wrapper given runs under WS_BYPASS
+  LbistWrap bypass;
+  if (!wrap && core.wrapped_chains() >= 0) {
+    bypass.wrapped = true;
+    bypass.internal_chains = core.wrapped_chains();
+    wrap = &bypass;
+  }
   const bool wrapped = wrap && wrap->wrapped;
   const int internal = wrapped ? wrap->internal_chains : channels;
   const uint32_t internal_mask = low_mask(internal);

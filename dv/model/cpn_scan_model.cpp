@@ -383,6 +383,12 @@ void PatternGen::set_config(const NetConfig& config) {
   config_ = config;
 }
 
+void PatternGen::set_wrapped(uint64_t mask) {
+  wrapped_ = mask;
+  for (size_t k = 0; k < cores_.size(); ++k)
+    cores_[k].set_wrapped_chains((mask >> k) & 1 ? channels_ - WRAP_WBR_CHAINS : -1);
+}
+
 void PatternGen::sync(const ScanBench& bench) {
   for (size_t k = 0; k < cores_.size(); ++k) {
     cores_[k] = bench.model_core(static_cast<int>(k));
@@ -1329,6 +1335,11 @@ std::string ScanBench::pending_text() const {
 
 void ScanBench::set_wrapped(uint64_t mask) {
   wrapped_ = num_nodes_ >= 64 ? mask : mask & ((1ull << num_nodes_) - 1);
+  for (int k = 0; k < num_nodes_; ++k) {
+    const int chains = is_wrapped(k) ? channels_ - WRAP_WBR_CHAINS : -1;
+    model_cores_[k].set_wrapped_chains(chains);
+    pin_cores_[k].set_wrapped_chains(chains);
+  }
 }
 
 void ScanBench::set_wrapper_wir(int node, int opcode) {

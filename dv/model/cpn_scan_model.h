@@ -115,6 +115,10 @@ class CoreModel {
   void xor_inputs(uint32_t ce, uint32_t core_in, int internal_chains);  // the second step alone
   // Cell 0 of internal chain (o mod internal_chains) for o = 0 to 4
   uint32_t core_state(int internal_chains) const;
+  // A core inside the testbench wrapper has this many internal chains (-1 for a bare core),
+  // so a logic BIST run on a copy of it reaches only those under WS_BYPASS
+  void set_wrapped_chains(int chains) { wrapped_chains_ = chains; }
+  int wrapped_chains() const { return wrapped_chains_; }
   void add_fault(int channel, int cell, int value) { faults_.push_back({channel, cell, value}); }
   void clear_faults() { faults_.clear(); }
   void clear_state();
@@ -137,6 +141,7 @@ class CoreModel {
   std::vector<uint8_t> scratch_;
   int unknown_channel_ = -1;
   uint64_t unknown_seed_ = 0;
+  int wrapped_chains_ = -1;
   uint64_t shift_count_ = 0;
 };
 
@@ -250,7 +255,7 @@ class PatternGen {
 
   // Wrapped nodes: the expect bits follow each host's instruction, through the wrappers
   // and the fault-free interconnect with the driver given (kept constant)
-  void set_wrapped(uint64_t mask) { wrapped_ = mask; }
+  void set_wrapped(uint64_t mask);
   void set_driver(uint32_t value) { driver_ = value & 0x1F; }
   WrapperState& wrapper(int node) { return wrappers_[node]; }
   // Takes cores and wrappers from the checker's model, after a logic BIST run or rst_n
