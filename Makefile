@@ -82,7 +82,7 @@ list_sources = $(shell awk 'function list(name, line) { while ((getline line < n
 MACROS_F := $(wildcard dv/macros/macros.f)
 MACRO_SOURCES = $(call list_sources,$(MACROS_F))
 MUTANT_UNITS := rs node host merger mbist bira loader wrapper crc framer registers \
-  flight-port scrub soft-repair
+  flight-port scrub soft-repair core-wrapper root
 
 # Compiler cache of every Verilator build, in the build folder so that an empty HOME
 # works. The mutant copies live below CCACHE_BASEDIR, so they hit the objects of the

@@ -6,7 +6,7 @@ MUTANT_ROWS ?=
 # Test targets whose rows start first, costliest first, so that the rows that end
 # the run are short ones
 MUTANT_HEAVY := test-scan-net test-pkt test-loader test-soft-repair test-top-cfg0 test-rs \
-  test-bira test-mem test-mbist test-scan-host test-async-fifo test-flight-port
+  test-bira test-mem test-mbist test-scan-host test-async-fifo test-flight-port test-wrapper
 
 # Files that make test leaves and no mutant changes, copied into each copy before
 # its run: the harness objects of the top-level testbench and the simulator's
