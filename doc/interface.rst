@@ -3321,9 +3321,9 @@ depositing a value into it, at the hierarchical paths below (from
 Path of the copies (``copy_a``, ``copy_b``, ``copy_c``)          Type                  Contents
 ================================================================ ===================== ==============================
 ``u_core.u_scan_net.g_node[k].u_node.u_cfg``                     ``cpn_node_cfg_t``    Configuration of node k
-``u_core.u_scan_net.u_root.u_geometry``                          47 bits, below        Pattern geometry in force
-``u_core.u_scan_net.u_root.u_table``                             5N + 1 bits, below    Active flags and capture
-                                                                                       windows of every node
+``u_core.u_scan_net.u_root.u_geometry``                          48 bits, below        Pattern geometry in force
+``u_core.u_scan_net.u_root.u_table``                             9N + 1 bits, below    Active flags, capture windows
+                                                                                       and instructions of every node
 ``u_core.g_wrap[m].u_wrap.u_word_reg``                           ``cpn_repair_word_t`` Repair word of macro m
 ``u_core.g_wrap[m].u_wrap.u_modified_reg``                       1 bit                 Modified flag of macro m
 ``u_core.g_wrap[m].u_wrap.u_state_reg``                          8 bits                Spare pending and aged bits
@@ -3338,10 +3338,14 @@ fields are at the bits given.
 ============== ================== ==================================================
 Register       Bits               Field
 ============== ================== ==================================================
+``u_geometry`` 47                 Some node of the pattern runs a test instruction,
+                                  so G grows by N - 1 (Core wrappers)
 ``u_geometry`` 46:34              F (``frame_bits``, at least B)
 ``u_geometry`` 33:21              F - B
 ``u_geometry`` 20:5               P - 1 (``frames_minus1``)
 ``u_geometry`` 4:0                G, the gap after a capture marker
+``u_table``    5N + 4k + 4 to      Instruction of node k
+               5N + 4k + 1
 ``u_table``    5N                 Some node is active (``net_any_active``)
 ``u_table``    4N + k             Node k is active
 ``u_table``    4k + 3 to 4k       C_k - 1 of node k (``capture_minus1``)
@@ -3349,6 +3353,10 @@ Register       Bits               Field
 
 An upset of one copy of either root register changes neither the gap after
 any capture marker nor whether a STREAM is refused for want of an active host.
+
+The update stage of a core wrapper's WIR (Core wrapper) is voted in the same
+way. Its copies are at ``u_wir.u_update`` below the wrapper instance, each a
+4-bit opcode, reset to WS_BYPASS by ``wrstn``.
 
 The ``disagree`` output of each register is high while its copies differ, and
 it must be low again one cycle after an upset.
