@@ -514,6 +514,99 @@ compressed hosts. Each job passed with these times.
      - 37 s, 38 CPU s
      - 5
 
+The rows below cover the core wrappers. Their run times are those that the
+runner printed in one run of ``make formal JOBS=2`` of all 57 tasks on two
+cores of a shared 8-core machine, which took 250 s and 486 CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 16 12 8 10 6 16 10
+
+   * - Property
+     - Job and modules
+     - Size
+     - Depth
+     - Engine
+     - Run time
+     - Result
+     - Concurrent assertion
+     - Simulator test
+   * - The voted WIR keeps its instruction when any one bit of one copy is
+       upset in any cycle, an update takes the shift stage, and the
+       readback bit is that of a WIR written from the specification
+     - ``wrapper_wir``: ``cpn_wrapper_wir`` with its ``cpn_tmr_reg``
+     - any WSP sequence, any single upset, reset at any cycle
+     - unbounded
+     - abc pdr -l
+     - 1 s, 0 CPU s; cover 1 s
+     - pass
+     - ``dv/tb/bind/wrapper_props.sv``: ``wrapper_wir_kept``,
+       ``wrapper_wir_loaded``
+     - ``wrap_w5_reset_upset`` (configuration 0), ``test-wrapper``
+   * - Under WS_BYPASS or an unlisted opcode every functional output
+       equals the core's, every core input the functional input, the core
+       strobes equal the WPP's and the internal chains pass through
+     - ``wrapper_bypass``: ``cpn_wrapper``
+     - 3 inputs, 2 outputs, 2 internal chains, 2 WBR chains
+     - unbounded
+     - abc pdr -l
+     - 1 s, 0 CPU s; cover 1 s
+     - pass
+     - ``wrapper_bypass_outputs``, ``wrapper_bypass_inputs``,
+       ``wrapper_bypass_strobes``, ``wrapper_chains_through``
+     - ``wrap_bypass_transparent`` (configurations 0 and 8)
+   * - The WBR update stage changes only at an edge ending a cycle with
+       ``update_wr`` high, ``select_wir`` low and a test instruction
+     - ``wrapper_update``: ``cpn_wrapper``
+     - as above
+     - unbounded
+     - abc pdr -l
+     - 1 s, 0 CPU s; cover 1 s
+     - pass
+     - ``wrapper_update_only``, ``wrapper_wbr_quiet``
+     - ``wrap_w2_intest`` (configuration 8 in the simulator)
+   * - A host never pulses ``shift_wr`` in a capture window, pulses
+       ``update_wr`` alone in the window's first cycle and ``capture_wr``
+       with the core's first capture in its second, raises ``select_wir``
+       only in a WIR load, and never shifts on the WPP with
+       ``capture_wr`` or ``update_wr``
+     - ``scan_wsp_host``: ``cpn_scan_host`` with ``cpn_host_wsp``
+     - one host, any bus words, any instruction, window delays of 0 and
+       more, reset at any cycle
+     - unbounded
+     - abc pdr -l
+     - 7 s, 6 CPU s; cover 4 s
+     - pass
+     - ``dv/tb/bind/scan_host_props.sv``: ``wsp_no_shift_in_window``,
+       ``wsp_update_cycle``, ``wsp_capture_cycle``, ``wsp_update_only``,
+       ``wsp_capture_only``, ``wsp_load_shape``
+     - ``wrap_w1_extest`` (configurations 3 and 10 in the simulator)
+   * - No bus word reaches a host during its WIR load or its delayed
+       window, and hosts under test instructions update in the same cycle
+     - ``scan_wsp_net``: ``cpn_net_root``, two ``cpn_node``, two
+       ``cpn_scan_host``
+     - 2 nodes, B = 8, short patterns
+     - 40 cycles (bmc)
+     - abc bmc3
+     - 12 s, 12 CPU s; cover 13 s
+     - pass
+     - ``wsp_windows_aligned`` (bound to ``cpn_scan_net``)
+     - ``wrap_w1_extest`` (configurations 3 and 10)
+   * - A CONFIG is refused exactly when a record breaks a rule of Core
+       wrappers, its end marker then has cancel set and the table does not
+       change, and no word leaves the root in the WIR gap or the capture gap
+     - ``root_wrap``: ``cpn_net_root`` with ``cpn_lbist_root``
+     - 2 nodes, B = 8, patterns of 1 or 2 frames of at most 16 bits
+     - 16 cycles (bmc), which reaches the first cycles of the WIR gap but
+       not the whole grown capture gap
+     - abc bmc3
+     - 24 s, 24 CPU s; cover 4 s
+     - pass
+     - the assertions of ``cpn_net_root`` (no word in the WIR gap, grown
+       gap kept, refused CONFIG leaves the table)
+     - ``wrap_refusals`` and ``wrap_w6_back_to_back`` (configurations 0
+       and 8)
+
 Run time of the stage
 ---------------------
 
