@@ -24,7 +24,12 @@ repair registers for up to 512 SRAM macros.
  responses   <--|<-- resp framer (CRC, RS) <+              and scrub        |  wrappers (TMR) |
                 |                                          soft repair -----+  ECC events     |
                 +----------------------------------------------------------------------------+
-                   per core: scan in/out, shift, capture, CE      per macro: raw port, repair word
+                   per core: scan in/out, shift, capture, CE,     per macro: raw port, repair word
+                   wrapper serial port (WSI, WSO, WRSTN, SelectWIR,
+                   ShiftWR, CaptureWR, UpdateWR)
+
+   companion, placed by the integrator around a core:
+   cpn_wrapper: WIR (voted), WBY, WBR cell per functional terminal, WSP, WPP
 ```
 
 The [Capelin-PSN interface specification](doc/interface.rst) specifies every
@@ -59,6 +64,18 @@ unrun check and known weakness.
   under mask, with the shift and log latencies of an uncompressed host.
   Compressed and uncompressed hosts share patterns, and compacted log
   entries carry the output XOR and mask bits.
+- Core wrappers: `cpn_wrapper` (`rtl/wrapper/`, its own file list
+  `rtl/wrapper.f`) is an IEEE 1500 wrapper that the integrator places around
+  a core: a 4-bit WIR with a voted update stage, WBY, a WBR cell on every
+  functional input and output split into 1 to 32 chains on the WPP, and the
+  instructions WS_BYPASS, WS_PRELOAD, WS_EXTEST, WS_INTEST, WS_CLAMP,
+  WS_SAFE, WP_EXTEST and WP_INTEST. Every host drives a wrapper serial port.
+  The instruction is a voted field of the node's CONFIG record, and a change
+  loads the WIR in six cycles with a readback compare and a sticky
+  wrapper-error flag. Serial instructions carry channel 0 through the WSP.
+  Under a test instruction every host updates and captures in the same
+  cycles, so EXTEST works between cores in any order of the chain, and the
+  root refuses CONFIGs that break the wrapper rules.
 - Memory test and repair: MBIST engines for up to 32 macros each with March
   programs of up to 16 elements, an analyzer per engine with must-repair and
   exact search, wrappers with row remap, column substitution and voted
@@ -72,9 +89,10 @@ unrun check and known weakness.
   [Test plan](doc/test_plan.rst) of 188 cover points,
   [Coverage](doc/coverage.rst), [Formal proofs](doc/formal.rst) and mutants.
 
-This is release 1.2. Release 1.1 built every feature of the requirements
-and the first item of their later work, logic BIST, and release 1.2 adds the
-second, test compression, in both builds. The known issues hold no data
+This is release 1.3. Release 1.1 built every feature of the requirements
+and the first item of their later work, logic BIST, release 1.2 added the
+second, test compression, and release 1.3 adds the third, IEEE 1500 core
+wrappers, in both builds. The known issues hold no data
 corruption and no hang, and `make pnr` passes. The figures below are those
 of release 1.2, except where a row says otherwise.
 
@@ -165,15 +183,16 @@ machine took 99.2 minutes. The known issues say what CI misses.
 | Rank of the decompressor state after the warm-up, each d, and of the phase shifter | 32 (specification) | 32 for d = 1, 2, 4 and 8, and 32 | `make test` (`test-compress-model`, `compress_care_bits`) |
 | Chain bits delivered per test-port bit, compressed pattern, 8 hosts of 32 channels, L = 200 | none | 13.70 at d = 1, 3.91 at d = 8 | `make test` (`measure_compress_ratio`, configuration 2) |
 | Stream efficiency of a mixed pattern, 63 uncompressed hosts of 500-bit chains and one compressed at d = 1 | none, at most 94.0% by the specification | 93.7% | `make test` (`measure_compress_mixed`, configuration 3) |
-| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +637.1 ps by the layout estimate and +304.4 ps with ideal clocks, 172,390 cells; flight +637.9 ps and +175.5 ps, 177,364 cells | `make synth` (`test-synth` in `make test`, 8-core CI run of `6e1f595`) |
-| Reduced tops and largest units laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all five pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +5.7 ps (ground, BC), every routed netlist proved equal to its RTL | `make pnr` (release 1.2 RTL, commit `9b8db32`) |
+| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +629.4 ps by the layout estimate and +230.4 ps with ideal clocks, 171,987 cells; flight +641.4 ps and +250.6 ps, 177,986 cells | `make synth` (commit `c2fac43`) |
+| Reduced tops, largest units and the core wrapper laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all six pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +8.0 ps (ground and engine, BC), every routed netlist proved equal to its RTL | `make pnr` (commits `c2fac43` and `980b211`, Layout below) |
+| Core wrapper at 256 inputs, 256 outputs, 8 internal chains and 4 WBR chains, 320 MHz | none | 5,510 cells, 682.1 um2, setup +540.7 ps and hold +11.9 ps at their worst corners | `make pnr` (commit `980b211`) |
 | Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,398 of 4,403) and 99.0% of branches (2,091 of 2,113) in total by lcov (ground top 97.9% and 95.5%, flight top 98.9% and 97.5% over their own RTL), 82 lines excluded and none of them reached | `make coverage` (8-core CI run of `6b7c23d`) |
 | Cover points of the test plan hit | every point | 188 of 188 | `make coverage` (8-core CI run of `6b7c23d`) |
 | Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 45 tasks pass: 18 unbounded proofs (among them the host's decompressor inputs), 4 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37, decompressor inputs through root and node 38), their covers and the M17 equivalence, in 64 s on 8 cores and 489 CPU s | `make formal` (8-core CI run of `6b7c23d`) |
 | Mutants killed or waived | 30 or more, at most two waived | 51 of the 52 rows that run killed, among them the test compression rows M49 to M53 (scan host testbench) and M06 (one-node scan network, case `lbist`), and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `6b7c23d`) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
-out. By the layout estimate the latest paths run from the egress port's
+out. In the run of commit `6e1f595`, by the layout estimate the latest paths run from the egress port's
 ready into the CRC of its closing words (ground) and from the packet
 buffer's output queue into the root's operation queue (flight). With ideal
 clocks they run from the merger's output queue into the egress CRC (ground)
@@ -184,26 +203,35 @@ and through the merger's job vector (flight).
 `make pnr` lays out both tops at their one-node configurations (`CFG_SEL` 1
 and 9), which keep every unit, both clocks, both RAM wrapper kinds and every
 macro-backed array, and alone the network root of 64 nodes, an MBIST engine
-serving 32 macros with its analyzer and the loader with scrub for 512
-macros. All five use `syn/layout/config.mk` and the SDCs of `syn/` (3,125 ps
-for `clk`, 25,000 ps for `tck`), timed after detailed routing at WC and BC.
+serving 32 macros with its analyzer, the loader with scrub for 512 macros,
+and the core wrapper at 256 inputs, 256 outputs, 8 internal chains and 4
+WBR chains of 128 cells (`layout_cfg_wrapper()` in `syn/cpn_layout_pkg.sv`,
+safe values 0x5A and 0x13 repeated). All six use `syn/layout/config.mk` and
+the SDCs of `syn/` (3,125 ps for `clk`, 25,000 ps for `tck`), timed after
+detailed routing at WC and BC. The wrapper has its own SDC,
+`syn/cpn_wrapper.sdc`, which gives every functional input and output a
+maximum delay of 1,200 ps, so a path through the wrapper has 665 ps, and a
+minimum delay of 200 ps in and 50 ps out.
 
-| Layout | Cells, area, utilization | Route and DRC | Setup WC / BC | Hold WC / BC | Equivalence |
+| Layout | Cells, area, utilization | Routed wire, DRC | Setup WC / BC | Hold WC / BC | Equivalence |
 |---|---|---|---|---|---|
-| root | 14,137, 1,854 um2, 39.6% | 14,269 nets routed, 0 violations | +915.3 / +1,516.0 ps | +49.8 / +12.2 ps | proved |
-| engine | 36,914, 4,151 um2, 14.8% | 41,934 nets routed, 0 violations | +420.1 / +760.5 ps | +41.1 / +8.0 ps | proved |
-| loader | 43,606, 6,630 um2, 37.7% | 43,549 nets routed, 0 violations | +1,112.8 / +1,625.9 ps | +30.0 / +11.5 ps | proved |
-| ground | 137,715, 20,075 um2, 36.8% | 137,861 nets routed, 0 violations | +782.2 / +936.9 ps | +42.3 / +8.9 ps | proved, control rule off (two clocks) |
-| flight | 142,497, 20,660 um2, 36.8% | 142,536 nets routed, 0 violations | +872.0 / +970.3 ps | +32.9 / +8.7 ps | proved, in two jobs |
+| wrapper | 5,510, 682.1 um2, 35.6% | 18,432 um, 0 violations | +540.7 / +604.9 ps | +47.6 / +11.9 ps | proved |
+| root | 19,408, 2,628.3 um2, 39.7% | 62,762 um, 0 violations | +1,261.0 / +1,688.9 ps | +49.5 / +11.1 ps | proved |
+| engine | 36,914, 4,151.4 um2, 14.8% | 204,978 um, 0 violations | +420.1 / +760.5 ps | +41.1 / +8.0 ps | proved |
+| loader | 43,606, 6,630.0 um2, 37.7% | 169,283 um, 0 violations | +1,112.8 / +1,625.9 ps | +30.0 / +11.5 ps | proved |
+| ground | 138,874, 20,220.8 um2, 36.9% | 586,706 um, 0 violations | +586.4 / +955.5 ps | +42.8 / +8.0 ps | proved, control rule off (two clocks) |
+| flight | 143,288, 20,805.8 um2, 36.9% | 613,686 um, 0 violations | +875.8 / +973.5 ps | +33.0 / +8.6 ps | proved, in two jobs |
 
-Every row comes from one run of `make pnr PNR_CORES=4` on commit `9b8db32`,
-whose RTL and layout settings are those of release 1.2, in 31.4 minutes and
-66.6 CPU minutes (94 to 357 s a layout flow) on a machine that ran other
-builds at the same time.
-Since that run the packet buffer drives its RAM banks from copies of the
-write address and the verdict's body queue gives its head from a register,
-so that both tops meet the clock with ideal clocks in `make synth`.
-`make pnr` was not run again on that RTL.
+Every net of every layout is routed and no layout has negative total slack.
+The ground and flight rows come from `make pnr` on commit `c2fac43`, and the
+other four from `make pnr` on commit `980b211`, whose only RTL difference
+from `c2fac43` is in `cpn_scan_net`, which those four do not hold (the root
+was laid out again on `c2fac43` with the same figures). The full run took
+25.2 minutes and 26.6 CPU minutes on two cores of a machine that ran other
+builds at the same time. The rows of release 1.2 came from commit `9b8db32`.
+The new wrapper serial ports of both tops got the input and output delays of
+the scan ports, and no existing line of the SDCs or clocks changed.
+
 A layout that fails its report check (`syn/pnr_check.py`) gets no
 equivalence proof. The flight proof runs in two jobs, because the only ASAP7
 flip-flop with an asynchronous reset stores the complement of its input.
@@ -211,8 +239,10 @@ flip-flop with an asynchronous reset stores the complement of its input.
 `syn/layout/keep_voted.tcl` marks every copy flip-flop of a voted register
 dont-touch before the floorplan, and the routed check fails on any copy bit
 that the routed netlist lacks. The synthesized and routed netlists of the
-two tops hold all 603 copy bits of their 6 voted registers, and the root
-layout all 1,104 of its own. `syn/layout/macro_pins.tcl` blocks vias over
+two reduced tops hold all 630 copy bits of their voted registers, the root
+layout all 1,875 of its own and the wrapper layout all 12 of its WIR, and
+`make synth` keeps all 2,079 copy bits of the 18 voted registers of each
+full-size top. `syn/layout/macro_pins.tcl` blocks vias over
 the pin column of every RAM macro, so that each pin is reached by an M4 wire
 along its track. Without it M4 spacing violations were left at register-file
 pins, 9 in the ground layout and 403 in a loader layout with its register
@@ -223,5 +253,9 @@ The synthesized netlists of both reduced tops, started from unknown values
 in the simulator, pass `smoke`, `scan_config_upset`, `repair_root_upset`
 and `lbist_channels`, the ground one also `mem_repair_upset` (74 upsets)
 and the flight one `repair_scrub_upset`, and no control output is unknown in
-any cycle after reset (`make pnr-sim-ground`, `make pnr-sim-flight`).
-KLayout DRC and LVS and the simulation of the routed netlists were not run.
+any cycle after reset (`make pnr-sim-ground`, `make pnr-sim-flight`). The
+wrapper's directed netlist test, `dv/netlist/tb_wrapper.sv`, passes its
+1,783 checks on the RTL and on the synthesized and routed netlists, with no
+control output unknown in its 1,364 cycles.
+KLayout DRC and LVS were not run, and of the routed netlists only the
+wrapper's was simulated.
