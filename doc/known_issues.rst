@@ -77,6 +77,49 @@ Weaknesses
        share and its cause: a mutant row stopped at its first kill kept the
        job server slots of its makes. The mutant runner now stops a row from
        its leaf processes up, so that its makes give their slots back.
+   * - Core wrapper boundary after reset
+     - By the specification the WBR shift stage of ``cpn_wrapper`` is not
+       reset, so the first unload of a boundary that no pattern has loaded
+       is unknown. In the four-state simulator it is X, which reaches the
+       host's compare and, through the sticky fails, the TAP's read data.
+       A test must load every boundary it compares with a pattern of clear
+       masks first, as the wrapper tests do. In silicon the bits are merely
+       unknown, and a compare with clear masks ignores them.
+   * - Wrapper hold timing assumes registered neighbours
+     - ``syn/cpn_wrapper.sdc`` gives the wrapper's inputs a minimum delay
+       of 200 ps, because every input is taken to come from a register on
+       the same clock tree, about 180 ps after the edge at WC. With the 50
+       ps of the tops' SDCs, the 512 boundary cells that capture their pins
+       failed hold in ``make pnr`` (-87.7 ps at WC), because hold repair
+       reached its buffer limit. An integrator whose interconnect is faster
+       must repair hold at the wrapper's inputs in the chip's own layout.
+   * - Consecutive upsets of the voted WIR
+     - The voted WIR corrects an upset of one copy at the next edge. Two
+       upsets of different copies in consecutive cycles are each corrected,
+       but the assertion of ``cpn_tmr_reg`` that the copies agree one cycle
+       after an upset then fires. The wrapper unit testbench leaves one
+       clean edge between upsets.
+   * - Root proof of the wrapper rules is bounded
+     - ``root_wrap`` checks the CONFIG refusals, the cancel flag, the table
+       and the idle cycles of the WIR gap and the capture gap to a depth of
+       16 cycles, which reaches the first cycles of the WIR gap but not the
+       whole capture gap grown by N - 1. Unbounded PDR did not finish in
+       300 s. The grown gap is checked by the root's assertions in every
+       simulation and by the scan network testbench's ``wrapper_test_gap``.
+   * - Core function of the testbench under WS_BYPASS
+     - The testbench's wrapped core models take their functional inputs
+       into a capture only where the wrapper holds them (every instruction
+       but WS_BYPASS and WS_PRELOAD), because under WS_BYPASS the inputs are
+       the neighbours' live outputs, whose values at a capture depend on how
+       the root spaced its words, which the model does not follow. The
+       transparency of the functional paths under WS_BYPASS is checked at
+       every edge instead. The model also predicts EXTEST captures with the
+       interconnect's driver held through a pattern's windows.
+   * - Root file length
+     - ``cpn_net_root.sv`` is 845 lines with its declarations and
+       assertions, past the size at which the requirements ask for a
+       split. The formal harnesses name its internal signals, so it was not
+       split in this release.
    * - Behaviour of the RAM macros is assumed
      - The Liberty files of ``fakeregfile_128x64`` and ``fakeram_256x64``
        give pins and timing only. The simulation models in ``dv/macros``
@@ -95,8 +138,8 @@ Weaknesses
        of the pattern size. Each bank now takes its own copy of the address,
        and the verdict's body queue gives its head from a register, which
        the ground top's worst ideal-clock path then needed. Only the reduced
-       tops and the units of ``make pnr`` were laid out, on the RTL of
-       release 1.2, and ``make pnr`` was not run on these two changes.
+       tops, the units of ``make pnr`` and the core wrapper are laid out,
+       and ``make pnr`` passed on the RTL of release 1.3.
        Synthesis builds for 0.8 of the period and builds the buffer trees of
        the nets to macro pins itself.
    * - Random-start simulation
