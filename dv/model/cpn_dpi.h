@@ -46,8 +46,9 @@ void cpn_tb_tck(svBit tck_now, svBit tdo, svBit tdo_en, svBit* tck, svBit* trst_
 void cpn_tb_scan(int node, const svBitVecVal* scan_in, svBit shift, svBit capture,
                  const svBitVecVal* scan_ce, svBitVecVal* scan_out);
 
-// Core wrappers. cpn_tb_wrapped gives the wrapped-node mask at time zero, before
-// cpn_tb_start. At every clk edge, for every node, cpn_tb_wsp comes first with host k's
+// Core wrappers. cpn_tb_wants_wrappers says whether the named test runs with the
+// configuration's wrapped nodes. cpn_tb_wrapped gives the wrapped-node mask in force at
+// time zero (zero for a test that runs every node bare), before cpn_tb_start. At every clk edge, for every node, cpn_tb_wsp comes first with host k's
 // wrapper serial port (wso tied low for a bare node), then for a wrapped node cpn_tb_core
 // with the wrapper's core side and the functional pins, then cpn_tb_scan with the host's
 // scan ports, whose scan_out is ignored for a wrapped node. After cpn_tb_cycle,
@@ -55,6 +56,7 @@ void cpn_tb_scan(int node, const svBitVecVal* scan_in, svBit shift, svBit captur
 // for after the edge, and cpn_tb_wrap_poll the interconnect driver and four faults (packed
 // tb_fault_pkg::tb_net_fault_t, valid in bit 31). cpn_tb_wir_glitch reports a pin of
 // wrapper node that moved while a WIR copy was upset.
+int cpn_tb_wants_wrappers(const char* test);
 void cpn_tb_wrapped(int mask_low, int mask_high);
 void cpn_tb_wsp(int node, svBit wsi, svBit select_wir, svBit shift_wr, svBit capture_wr,
                 svBit update_wr, svBit wso);
@@ -63,6 +65,9 @@ void cpn_tb_core(int node, const svBitVecVal* core_si, svBit core_shift, svBit c
 void cpn_tb_core_now(int node, svBitVecVal* core_so, int* state_bits);
 void cpn_tb_wrap_poll(int* driver, int* fault_0, int* fault_1, int* fault_2, int* fault_3);
 void cpn_tb_wir_glitch(int node);
+// After cpn_tb_cycle: a wrapped node whose three WIR copies the testbench forces to opcode
+// from the coming falling edge to the next one, or node -1
+void cpn_tb_wir_force_poll(int* node, int* opcode);
 
 // Functional macro port, once per clk edge for each macro while func_traffic is 1.
 // req is a packed cpn_mem_req_t (160 bits: en 159, we 158, addr 157:144, wdata 143:0),

@@ -27,8 +27,13 @@ namespace {
 
 struct TestAbort {};
 
-std::map<std::string, TestFn>& registry() {
-  static std::map<std::string, TestFn> tests;
+struct RegisteredTest {
+  TestFn function = nullptr;
+  bool wrapped = false;
+};
+
+std::map<std::string, RegisteredTest>& registry() {
+  static std::map<std::string, RegisteredTest> tests;
   return tests;
 }
 
@@ -43,13 +48,18 @@ constexpr int RESET_QUIET_CYCLES = 2;
 
 }  // namespace
 
-TestRegistration::TestRegistration(const char* name, TestFn function) {
-  registry()[name] = function;
+TestRegistration::TestRegistration(const char* name, TestFn function, bool wrapped) {
+  registry()[name] = {function, wrapped};
 }
 
 TestFn find_test(const std::string& name) {
   auto it = registry().find(name);
-  return it == registry().end() ? nullptr : it->second;
+  return it == registry().end() ? nullptr : it->second.function;
+}
+
+bool test_wants_wrappers(const std::string& name) {
+  auto it = registry().find(name);
+  return it != registry().end() && it->second.wrapped;
 }
 
 Harness& harness() {
@@ -1531,6 +1541,20 @@ void Harness::check_interconnect() {
   }
 }
 
+bool Harness::force_wir(int node, int opcode) {
+  if (!is_wrapped(node) || node >= cfg_.num_nodes || wir_force_node_ >= 0) return false;
+  wir_force_node_ = node;
+  wir_force_opcode_ = opcode & 0xF;
+  scan_->set_wrapper_wir(node, wir_force_opcode_);
+  return true;
+}
+
+void Harness::dpi_wir_force_poll(int* node, int* opcode) {
+  *node = wir_force_node_;
+  *opcode = wir_force_opcode_;
+  wir_force_node_ = -1;
+}
+
 void Harness::dpi_wir_glitch(int node) {
   fail("wrapper %d moved a core or functional pin while a copy of its WIR was upset", node);
 }
@@ -1685,6 +1709,8 @@ void cpn_tb_voted_poll(int* target, int* index, int* copy, int* bit_index) {
 
 void cpn_tb_voted_glitch(int macro) { harness().dpi_voted_glitch(macro); }
 
+int cpn_tb_wants_wrappers(const char* test) { return cpn::test_wants_wrappers(test) ? 1 : 0; }
+
 void cpn_tb_wrapped(int mask_low, int mask_high) {
   harness().cfg_mut().wrapped =
       static_cast<uint32_t>(mask_low) | static_cast<uint64_t>(static_cast<uint32_t>(mask_high)) << 32;
@@ -1721,6 +1747,8 @@ void cpn_tb_wrap_poll(int* driver, int* fault_0, int* fault_1, int* fault_2, int
 }
 
 void cpn_tb_wir_glitch(int node) { harness().dpi_wir_glitch(node); }
+
+void cpn_tb_wir_force_poll(int* node, int* opcode) { harness().dpi_wir_force_poll(node, opcode); }
 
 void cpn_tb_flight_ready_moved(void) { harness().dpi_flight_ready_moved(); }
 

@@ -320,6 +320,11 @@ class Harness {
   uint32_t driver_value() const { return driver_value_; }
   // Functional pins of a wrapped node as sampled before the last edge
   void func_sample(int node, uint32_t* func_in, uint32_t* func_out) const;
+  // Leaves a wrapped node's wrapper in another instruction: the testbench forces all three
+  // WIR copies to the opcode from the coming falling edge to the next one and releases
+  // them, and the model's wrapper takes the opcode at once. Call it while the network is
+  // idle; returns false for a node that is not wrapped or a force still in progress.
+  bool force_wir(int node, int opcode);
 
   // Voted registers. The testbench reports the copies of the watched register at every
   // edge. start_upset inverts one bit (taken modulo the register's width) of one copy for
@@ -403,6 +408,7 @@ class Harness {
   void dpi_core_now(int node, uint32_t* core_so, uint32_t* state_bits);
   void dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]);
   void dpi_wir_glitch(int node);
+  void dpi_wir_force_poll(int* node, int* opcode);
   void dpi_flight_in(bool m_tlast, uint32_t m_tkeep, bool pready, uint32_t prdata, bool pslverr);
   void dpi_flight_ready_moved() { ++tready_follows_valid_; }
   void dpi_flight_out(bool* s_tlast, uint32_t* s_tkeep, bool* psel, bool* penable, bool* pwrite,
@@ -560,6 +566,8 @@ class Harness {
   uint32_t driver_set_ = 0;
   bool driver_pending_ = false;
   bool driver_toggle_ = false;
+  int wir_force_node_ = -1;
+  int wir_force_opcode_ = 0;
   std::vector<std::pair<uint32_t, uint32_t>> func_samples_;
   uint32_t driver_in_force_ = 0;  // during the cycle before the coming edge
   std::vector<InterconnectFault> faults_in_force_;
@@ -593,16 +601,24 @@ class Harness {
 // The one harness of the run
 Harness& harness();
 
-// Test registry: a test file adds tests with CPN_TEST(name) { ... } and nothing else
+// Test registry: a test file adds tests with CPN_TEST(name) { ... } and nothing else.
+// A test of the core wrappers registers with CPN_WRAP_TEST and runs with the
+// configuration's wrapped nodes; every other test sees every node bare.
 using TestFn = void (*)(Harness&);
 struct TestRegistration {
-  TestRegistration(const char* name, TestFn function);
+  TestRegistration(const char* name, TestFn function, bool wrapped = false);
 };
 TestFn find_test(const std::string& name);
+bool test_wants_wrappers(const std::string& name);
 
 #define CPN_TEST(name)                                                            \
   static void cpn_test_##name(::cpn::Harness& h);                                 \
   static ::cpn::TestRegistration cpn_test_registration_##name(#name, cpn_test_##name); \
+  static void cpn_test_##name(::cpn::Harness& h)
+
+#define CPN_WRAP_TEST(name)                                                             \
+  static void cpn_test_##name(::cpn::Harness& h);                                       \
+  static ::cpn::TestRegistration cpn_test_registration_##name(#name, cpn_test_##name, true); \
   static void cpn_test_##name(::cpn::Harness& h)
 
 }  // namespace cpn

@@ -116,6 +116,7 @@ module tb_top;
     input bit [31:0] scan_ce,
     output bit [31:0] scan_out
   );
+  import "DPI-C" function int cpn_tb_wants_wrappers(input string test);
   import "DPI-C" function void cpn_tb_wrapped(
     input int mask_low,
     input int mask_high
@@ -152,6 +153,10 @@ module tb_top;
     output int fault_3
   );
   import "DPI-C" function void cpn_tb_wir_glitch(input int node);
+  import "DPI-C" function void cpn_tb_wir_force_poll(
+    output int node,
+    output int opcode
+  );
   import "DPI-C" function void cpn_tb_func(
     input int macro,
     input bit [MAX_MEM_WIDTH-1:0] rdata,
@@ -279,6 +284,15 @@ module tb_top;
   logic             [TB_WRAP_OUTPUTS-1:0] func_out         [ NODES];
   /* verilator lint_on UNOPTFLAT */
   logic             [TB_WRAP_OUTPUTS-1:0] core_state       [ NODES];
+
+  // Wrapped nodes in force for this run: the configuration's set for a test that asks for
+  // the wrappers, none otherwise. Set once at time zero.
+  bit                                   wrap_on;
+  logic             [    MAX_NODES-1:0] wrapped_now;
+
+  // WIR opcode the harness forces on one wrapped node, node -1 for none
+  int                                   wir_force_node;
+  int                                   wir_force_opcode;
 
   // Interconnect driver and faults, set by the harness
   logic             [              4:0] wrap_driver;
@@ -494,6 +508,8 @@ module tb_top;
       core_state[k] = '0;
     end
     wrap_driver = '0;
+    wir_force_node = -1;
+    wir_force_opcode = 0;
     for (int f = 0; f < tb_fault_pkg::TB_NET_FAULTS; f++) net_fault[f] = '0;
     for (int m = 0; m < MACROS; m++) begin
       func_req[m]  = '0;
@@ -518,8 +534,10 @@ module tb_top;
     cpn_tb_geom(g, CFG.geom[g].depth, CFG.geom[g].width, CFG.geom[g].col_mux,
                 CFG.geom[g].spare_cols, CFG.geom[g].spare_rows, int'(CFG.geom[g].mirror));
     for (int m = 0; m < MACROS; m++) cpn_tb_macro_type(m, int'(CFG.macro_type[m]));
-    cpn_tb_wrapped(int'(WRAPPED[31:0]), int'(WRAPPED[63:32]));
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    wrap_on = cpn_tb_wants_wrappers(test_name) != 0;
+    wrapped_now = wrap_on ? WRAPPED : '0;
+    cpn_tb_wrapped(int'(wrapped_now[31:0]), int'(wrapped_now[63:32]));
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("tag=%s", tag)) cpn_tb_tag(tag);
     if (cpn_tb_start(test_name, seed) != 0) $fatal(1, "unknown test %s", test_name);
@@ -537,6 +555,8 @@ module tb_top;
     int state_word;
     int driver_word;
     int fault_word[tb_fault_pkg::TB_NET_FAULTS];
+    int force_node;
+    int force_opcode;
     bit [REQ_BITS-1:0] req_bits;
     bit [ECC_BITS-1:0] ecc_bits;
     bit [MAX_RAW_WIDTH-1:0] raw_bits;
@@ -582,7 +602,7 @@ module tb_top;
                             state_copy[voted_index][1], state_copy[voted_index][2],
                             state_disagree[voted_index] === 1'b1);
       VOTED_WIR:
-      if (voted_index < NODES && WRAPPED[voted_index])
+      if (voted_index < NODES && wrapped_now[voted_index])
         cpn_tb_voted_copies(voted_target, voted_index, wir_copy[voted_index][0],
                             wir_copy[voted_index][1], wir_copy[voted_index][2],
                             wir_disagree[voted_index] === 1'b1);
@@ -594,7 +614,7 @@ module tb_top;
     for (int k = 0; k < NODES; k++) begin
       cpn_tb_wsp(k, wsi[k] === 1'b1, select_wir[k] === 1'b1, shift_wr[k] === 1'b1,
                  capture_wr[k] === 1'b1, update_wr[k] === 1'b1, wso[k] === 1'b1);
-      if (WRAPPED[k]) begin
+      if (wrapped_now[k]) begin
         core_si_bits = '0;
         core_ce_bits = '0;
         core_si_bits[WRAP_CHAINS-1:0] = core_si[k];
@@ -607,7 +627,7 @@ module tb_top;
       scan_in_bits[CHANNELS-1:0] = scan_in[k];
       scan_ce_bits[CHANNELS-1:0] = scan_ce[k];
       cpn_tb_scan(k, scan_in_bits, scan_shift[k], scan_capture[k], scan_ce_bits, scan_out_bits);
-      if (!WRAPPED[k]) core_scan_out[k] <= scan_out_bits[CHANNELS-1:0];
+      if (!wrapped_now[k]) core_scan_out[k] <= scan_out_bits[CHANNELS-1:0];
     end
 
     // Serve the raw macro ports
@@ -680,7 +700,7 @@ module tb_top;
     // Take the wrapped core models as the edge and the test left them, since a test can
     // change a core model between the exchange above and this point
     for (int k = 0; k < NODES; k++) begin
-      if (WRAPPED[k]) begin
+      if (wrapped_now[k]) begin
         cpn_tb_core_now(k, core_so_bits, state_word);
         core_scan_out[k] <= core_so_bits[CHANNELS-1:0];
         core_state[k] <= TB_WRAP_OUTPUTS'(state_word);
@@ -690,6 +710,11 @@ module tb_top;
     // Take the interconnect driver and faults for the coming cycle
     cpn_tb_wrap_poll(driver_word, fault_word[0], fault_word[1], fault_word[2], fault_word[3]);
     wrap_driver <= driver_word[4:0];
+
+    // Take a WIR force for the coming falling edge
+    cpn_tb_wir_force_poll(force_node, force_opcode);
+    wir_force_node <= force_node;
+    wir_force_opcode <= force_opcode;
     for (int f = 0; f < tb_fault_pkg::TB_NET_FAULTS; f++)
       net_fault[f] <= tb_fault_pkg::tb_net_fault_t'(fault_word[f]);
 
@@ -712,10 +737,17 @@ module tb_top;
     end
   end
 
-  // Wrapped core models sit behind cpn_wrapper, the others on the scan pins with wso low
+  // Wrapped core models sit behind cpn_wrapper, the others on the scan pins with wso low.
+  // A run without the wrappers keeps the instances but takes every node's pins bare.
   for (genvar k = 0; k < NODES; k++) begin : g_core
     if (WRAPPED[k]) begin : g_wrapped
       bit upset_open;
+      logic [CHANNELS-1:0] wrapper_so;
+      logic wrapper_wso;
+
+      // Select the wrapper or the bare core model
+      assign scan_out[k] = wrap_on ? wrapper_so : core_scan_out[k];
+      assign wso[k] = wrap_on ? wrapper_wso : 1'b0;
 
       cpn_wrapper #(
           .CFG         (WRAP_CFG),
@@ -725,13 +757,13 @@ module tb_top;
           .clk         (clk),
           .wrstn       (wrstn[k]),
           .wsi         (wsi[k]),
-          .wso         (wso[k]),
+          .wso         (wrapper_wso),
           .select_wir  (select_wir[k]),
           .shift_wr    (shift_wr[k]),
           .capture_wr  (capture_wr[k]),
           .update_wr   (update_wr[k]),
           .wp_si       (scan_in[k]),
-          .wp_so       (scan_out[k]),
+          .wp_so       (wrapper_so),
           .wp_shift    (scan_shift[k]),
           .wp_capture  (scan_capture[k]),
           .wp_ce       (scan_ce[k]),
@@ -785,6 +817,26 @@ module tb_top;
           endcase
           #1;
           upset_open = 1'b0;
+        end
+      end
+
+      // Leave the wrapper in another instruction: all three copies forced over one rising
+      // edge, which reloads them from their own majority. The WIR's own check that the
+      // instruction changes only on update_wr is off for that edge, since the force breaks
+      // it on purpose.
+      always @(negedge clk) begin
+        if (wir_force_node == k) begin
+          logic [WIR_W-1:0] force_value;
+          force_value = WIR_W'(wir_force_opcode);
+          $assertoff(0, u_wrapper.u_wir);
+          force u_wrapper.u_wir.u_update.copy_a = force_value;
+          force u_wrapper.u_wir.u_update.copy_b = force_value;
+          force u_wrapper.u_wir.u_update.copy_c = force_value;
+          @(negedge clk);
+          release u_wrapper.u_wir.u_update.copy_a;
+          release u_wrapper.u_wir.u_update.copy_b;
+          release u_wrapper.u_wir.u_update.copy_c;
+          $asserton(0, u_wrapper.u_wir);
         end
       end
     end else begin : g_bare

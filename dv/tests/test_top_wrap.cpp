@@ -124,7 +124,7 @@ std::shared_ptr<Monitor> watch_transparent(Harness& h, std::shared_ptr<Transpare
 // and upstream with the first and last wrapped node among them. The fault-free run passes,
 // and a stuck-at and a wired-AND bridge each give the failing shifts the model predicts,
 // only where the faulted nets' input cells leave their wrappers.
-CPN_TEST(wrap_w1_extest) {
+CPN_WRAP_TEST(wrap_w1_extest) {
   WrapSession wrap(h);
   const std::vector<int>& nodes = wrap.nodes;
   const int m = static_cast<int>(nodes.size());
@@ -179,7 +179,7 @@ CPN_TEST(wrap_w1_extest) {
 // W2: WS_INTEST and WP_INTEST on cores with state. Each pair of patterns runs back to back
 // with different stimulus, and the responses are the model's, which takes the core's
 // inputs from each pattern's own update.
-CPN_TEST(wrap_w2_intest) {
+CPN_WRAP_TEST(wrap_w2_intest) {
   WrapSession wrap(h);
   wrap.set_driver(static_cast<uint32_t>(h.random(32)));
   for (const int instruction : {WS_INTEST, WP_INTEST}) {
@@ -212,7 +212,7 @@ CPN_TEST(wrap_w2_intest) {
 // W3: a test instruction with C = 1 is refused without a configuration change or a WIR
 // load, for every test instruction; C = 2 is taken, and so is C = 1 under the functional
 // instructions
-CPN_TEST(wrap_w3_capture_one) {
+CPN_WRAP_TEST(wrap_w3_capture_one) {
   WrapSession wrap(h);
   const int internal = 6;
   std::vector<HostPlan> base;
@@ -261,7 +261,7 @@ CPN_TEST(wrap_w3_capture_one) {
 // W4: logic BIST under WS_SAFE and, after WS_PRELOAD, under WS_CLAMP while the driver on
 // the host's inputs toggles every cycle. The signature is the model's, which holds the
 // core's inputs, and the neighbours see only the held outputs.
-CPN_TEST(wrap_w4_lbist_held) {
+CPN_WRAP_TEST(wrap_w4_lbist_held) {
   WrapSession wrap(h);
   const int node = wrap.first();
   const int length = 12;
@@ -316,7 +316,7 @@ CPN_TEST(wrap_w4_lbist_held) {
 // W5: rst_n in the middle of a pattern under test instructions puts every wrapper back in
 // WS_BYPASS on its functional connections, and a CONFIG and pattern from the first cycle
 // after run. Then an upset of one WIR copy under WS_CLAMP is outvoted with no output change.
-CPN_TEST(wrap_w5_reset_upset) {
+CPN_WRAP_TEST(wrap_w5_reset_upset) {
   WrapSession wrap(h);
   h.set_ingress_valid_probability(1.0);
   wrap.set_driver(0x0D);
@@ -407,7 +407,7 @@ CPN_TEST(wrap_w5_reset_upset) {
 
 // W6: two instruction-changing CONFIGs back to back, then patterns; and an LBIST right
 // behind a CONFIG that changes instructions
-CPN_TEST(wrap_w6_back_to_back) {
+CPN_WRAP_TEST(wrap_w6_back_to_back) {
   WrapSession wrap(h);
   const int internal = 8;
   wrap.set_driver(0x16);
@@ -462,7 +462,7 @@ CPN_TEST(wrap_w6_back_to_back) {
 
 // WS_PRELOAD loads the boundary while the core stays on its functional connections, and
 // WS_CLAMP then holds the preloaded values while other hosts stream
-CPN_TEST(wrap_preload_clamp) {
+CPN_WRAP_TEST(wrap_preload_clamp) {
   WrapSession wrap(h);
   const int target = wrap.nodes[1];
   const int internal = 7;
@@ -513,7 +513,7 @@ CPN_TEST(wrap_preload_clamp) {
 
 // WS_BYPASS at a wrapped node that streams its internal chains is transparent cycle by
 // cycle while the other hosts stream under test instructions
-CPN_TEST(wrap_bypass_transparent) {
+CPN_WRAP_TEST(wrap_bypass_transparent) {
   WrapSession wrap(h);
   const int target = wrap.first();
   auto transparency = std::make_shared<Transparency>();
@@ -545,7 +545,7 @@ CPN_TEST(wrap_bypass_transparent) {
 
 // A wrapped host switched between serial and parallel instructions between patterns, with
 // a bare host in every pattern
-CPN_TEST(wrap_switch_serial_parallel) {
+CPN_WRAP_TEST(wrap_switch_serial_parallel) {
   WrapSession wrap(h);
   wrap.set_driver(static_cast<uint32_t>(h.random(32)));
   const int rounds[][3] = {{WS_INTEST, WP_INTEST, WS_EXTEST},
@@ -577,7 +577,7 @@ CPN_TEST(wrap_switch_serial_parallel) {
 
 // Wrapped hosts under a parallel, a serial and a functional instruction and a bare host in
 // one pattern, with C = 1 at the functional one
-CPN_TEST(wrap_mixed_hosts) {
+CPN_WRAP_TEST(wrap_mixed_hosts) {
   WrapSession wrap(h);
   wrap.set_driver(0x09);
   std::vector<HostPlan> plans = {host(wrap.nodes[0], WP_INTEST, 6, 2), host(wrap.nodes[1], WS_EXTEST, 6, 3),
@@ -608,7 +608,7 @@ CPN_TEST(wrap_mixed_hosts) {
 
 // Compressed streaming under WP_INTEST, with the WBR chains among the compressed channels,
 // beside a compressed functional host and an uncompressed bare one
-CPN_TEST(wrap_compressed_intest) {
+CPN_WRAP_TEST(wrap_compressed_intest) {
   WrapSession wrap(h);
   wrap.set_driver(0x12);
   for (const int inputs : {4, 8, 1}) {
@@ -630,7 +630,7 @@ CPN_TEST(wrap_compressed_intest) {
 
 // Refusals: an unlisted opcode (also in a record past the last node), a serial instruction
 // with w = 2 or with compression, and an LBIST naming a host under a serial instruction
-CPN_TEST(wrap_refusals) {
+CPN_WRAP_TEST(wrap_refusals) {
   WrapSession wrap(h);
   const int internal = 6;
   std::vector<HostPlan> base = {host(wrap.nodes[0], WP_INTEST, internal, 2), host(wrap.nodes[1], WS_BYPASS, internal, 2),
@@ -700,7 +700,7 @@ CPN_TEST(wrap_refusals) {
 // tied low, always reads back WS_BYPASS, so its second instruction change sets its host's
 // flag, WRAP_ERR_LO and STATUS.WRAPPER_ERROR. The new instruction of every other host
 // still takes effect, and a sticky-fail clear clears the flags.
-CPN_TEST(wrap_readback_error) {
+CPN_WRAP_TEST(wrap_readback_error) {
   WrapSession wrap(h);
   if (!h.check(wrap.bare >= 0, "no bare node in this configuration")) return;
   const int internal = 6;

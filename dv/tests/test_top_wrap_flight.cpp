@@ -16,7 +16,7 @@ using flight_test::MailboxSource;
 // through the stream port, WP_INTEST and WS_SAFE configured and streamed through the
 // mailbox with the FAIL_LOGs at the port, a logic BIST under WS_SAFE from the mailbox, and
 // the wrapper-error flags over APB
-CPN_TEST(wrap_flight_mailbox) {
+CPN_WRAP_TEST(wrap_flight_mailbox) {
   WrapSession wrap(h);
   MailboxSource mailbox(h);
   h.wait_until([&] { return h.repair_ready(); }, 20000, "repair_ready");
