@@ -751,3 +751,59 @@ CPN_WRAP_TEST(wrap_readback_error) {
           static_cast<unsigned long long>(h.scan().wrapper_error()));
   wrap.check_registers("after clean loads");
 }
+
+// A wrapper left in another instruction: the testbench forces all three WIR copies of one
+// wrapped node to WS_SAFE, and the next CONFIG that changes the node's instruction reads
+// back WS_SAFE where WP_INTEST was loaded. The host's flag, WRAP_ERR_LO and
+// STATUS.WRAPPER_ERROR are set, the new instruction takes effect, and a sticky-fail clear
+// clears the flags.
+CPN_WRAP_TEST(wrap_readback_forced) {
+  WrapSession wrap(h);
+  const int internal = 6;
+  const int node = wrap.last();
+  wrap.set_driver(0x0B);
+  auto plans_of = [&](int node_instruction) {
+    std::vector<HostPlan> plans;
+    for (int k : wrap.nodes) plans.push_back(host(k, k == node ? node_instruction : WP_INTEST, internal, 2));
+    return plans;
+  };
+
+  h.info("load WP_INTEST at every wrapped node");
+  wrap.configure(plans_of(WP_INTEST), true);
+  wrap.settle();
+  wrap.check_registers("first load");
+  h.check(h.scan().wrapper_error() == 0, "model flags %016llx after the first load",
+          static_cast<unsigned long long>(h.scan().wrapper_error()));
+
+  h.info("force the WIR copies of node %d to WS_SAFE", node);
+  h.check(h.force_wir(node, WS_SAFE), "the harness refused the WIR force at node %d", node);
+  h.cycles(8);
+  wrap.check_registers("after the force");
+
+  h.info("change node %d to WS_INTEST, reading back WS_SAFE", node);
+  wrap.configure(plans_of(WS_INTEST), true);
+  wrap.settle();
+  h.check(h.scan().wrapper_error() == 1ull << node, "model flags %016llx, expected host %d from the readback",
+          static_cast<unsigned long long>(h.scan().wrapper_error()), node);
+  h.check(h.scan().wrapper(node).wir == WS_INTEST && h.scan().pin_wrapper(node).wir == WS_INTEST,
+          "node %d holds opcode %d (pins %d) after loading WS_INTEST", node, h.scan().wrapper(node).wir,
+          h.scan().pin_wrapper(node).wir);
+  wrap.check_registers("after the readback mismatch");
+  h.scan().reset_counters();
+  wrap.run(2);
+  h.check(wrap.failing().empty(), "%zu failing shifts under the WS_INTEST loaded over the forced WIR",
+          wrap.failing().size());
+
+  h.info("sticky-fail clear");
+  wrap.clear_sticky();
+  h.check(h.scan().wrapper_error() == 0, "model flags %016llx after the clear",
+          static_cast<unsigned long long>(h.scan().wrapper_error()));
+  wrap.check_registers("after the clear");
+
+  h.info("back to WP_INTEST at node %d, which reads back what was loaded", node);
+  wrap.configure(plans_of(WP_INTEST), true);
+  wrap.settle();
+  h.check(h.scan().wrapper_error() == 0, "model flags %016llx after a clean load",
+          static_cast<unsigned long long>(h.scan().wrapper_error()));
+  wrap.check_registers("after the clean load");
+}
