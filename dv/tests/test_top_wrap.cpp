@@ -148,6 +148,17 @@ CPN_WRAP_TEST(wrap_w1_extest) {
   for (const bool serial : {true, false}) {
     const int instruction = serial ? WS_EXTEST : WP_EXTEST;
     h.info("%s on nodes %d to %d (%d wrapped)", op_name(instruction), wrap.first(), wrap.last(), m);
+
+    // Load every boundary cell in one pattern with the compare off before the first
+    // compare, because the WBR shift stage is not reset and its first unload is unknown
+    if (serial) {
+      std::vector<HostPlan> loading = every_wrapped(h, wrap, instruction, 4, 2, 5);
+      for (HostPlan& plan : loading) plan.compare = false;
+      wrap.configure(loading, true);
+      h.sender().flush(200000);
+      h.check(wrap.run(1), "%s: the loading pattern did not finish as the model predicts", op_name(instruction));
+    }
+
     wrap.configure(every_wrapped(h, wrap, instruction, 4, 2, 5), true);
     h.sender().flush(200000);
     for (const auto& [name, faults] : runs) {
