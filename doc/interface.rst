@@ -1711,7 +1711,8 @@ Under WP_INTEST the WBR chains are shifted on their channels like internal
 chains, but no update or capture reaches them, so each WBR chain acts as a
 shift register of its length between the PRPG and the MISR, and the core's
 inputs hold the update stage. Under WP_EXTEST the core sees no shift,
-capture or clock enable, so the internal chains hold. An LBIST that names a
+capture or clock enable, so the internal chains hold, and the WBR chains
+shift as under WP_INTEST. An LBIST that names a
 host under a serial instruction is refused.
 
 Refusals and resets
