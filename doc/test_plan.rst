@@ -805,7 +805,7 @@ configurations 0 and 8, and which the wrapper unit testbench also compiles.
      - Test
    * - ``cp_wrap_ws_bypass``
      - WS_BYPASS loaded over another instruction
-     - ``wrap_w6_back_to_back`` (cfg0)
+     - ``wrap_w5_reset_upset`` (cfg0)
    * - ``cp_wrap_ws_preload``
      - WS_PRELOAD in force
      - ``wrap_preload_clamp`` (cfg0)
@@ -883,7 +883,7 @@ configurations 0 and 8, and which the wrapper unit testbench also compiles.
      - ``wrap_w3_capture_one`` (cfg0)
    * - ``cp_wsp_config_inactive``
      - A WIR load starts at an inactive node
-     - ``wrap_w4_lbist_held`` (cfg0)
+     - ``wrap_readback_error`` (cfg0)
    * - ``cp_wsp_readback_mismatch``
      - A readback bit differs from the opcode loaded last
      - ``wrap_readback_error`` (cfg0)

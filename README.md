@@ -86,7 +86,7 @@ unrun check and known weakness.
   restored, and a column whose ECC events reach a threshold gets a spare.
 - Verification: a C++ reference model written from the specification, unit
   and top-level testbenches in Verilator and the simulator, a
-  [Test plan](doc/test_plan.rst) of 188 cover points,
+  [Test plan](doc/test_plan.rst) of 227 cover points,
   [Coverage](doc/coverage.rst), [Formal proofs](doc/formal.rst) and mutants.
 
 This is release 1.3. Release 1.1 built every feature of the requirements
