@@ -1614,7 +1614,8 @@ edge. Every WSP output except ``wrstn`` is a host register. ``wrstn[k]`` is
 the host's own synchronized reset net, with no flop of its own, so it is low
 exactly while the ``clk`` logic is in reset, and a reset of the fabric returns
 every wrapper to WS_BYPASS. At most one of ``shift_wr``, ``capture_wr`` and
-``update_wr`` is high in a cycle. ``wsi`` holds its value between shifts and
+``update_wr`` is high in a cycle, and ``scan_shift`` is never high together
+with ``capture_wr`` or ``update_wr``. ``wsi`` holds its value between shifts and
 is zero after reset. A core without a wrapper needs ``wso[k]`` tied low.
 
 WIR load
@@ -1643,14 +1644,16 @@ keeps it set. ``STATUS.WRAPPER_ERROR`` is the OR of every host's flag, and
 opcode counts as loaded whatever the readback gave.
 
 When the end-of-configuration marker leaves the root in cycle t, host k's
-load occupies cycles t + k + 3 to t + k + 8. After the end marker of a
+load occupies cycles t + k + 3 to t + k + 8, and a readback mismatch shows
+in the host's flag from cycle t + k + 9 at the latest. After the end marker of a
 CONFIG that changes the instruction of any node, the root sends nothing
 (data, records, end markers, capture, abort or logic BIST markers) for
 WIR_GAP = 8 cycles, so the next word leaves no earlier than cycle t + 9 and
 reaches host k after its load has ended. A CONFIG that changes no
 instruction adds no gap. An instruction changes at a node whether or not
 the node is active, so a core can be put into WS_SAFE while its host takes no
-part in patterns.
+part in patterns. A node that ``clear_others`` makes inactive keeps its
+instruction.
 
 Serial instructions
 ^^^^^^^^^^^^^^^^^^^
@@ -1708,7 +1711,8 @@ Under WP_INTEST the WBR chains are shifted on their channels like internal
 chains, but no update or capture reaches them, so each WBR chain acts as a
 shift register of its length between the PRPG and the MISR, and the core's
 inputs hold the update stage. Under WP_EXTEST the core sees no shift,
-capture or clock enable, so the internal chains hold. An LBIST that names a
+capture or clock enable, so the internal chains hold, and the WBR chains
+shift as under WP_INTEST. An LBIST that names a
 host under a serial instruction is refused.
 
 Refusals and resets
@@ -1830,7 +1834,7 @@ WIR, WBY and WSO
 The WIR has a shift stage and an update stage. The update stage is a voted
 register of three copies that corrects an upset in one copy at the next
 edge, so a single upset never changes the instruction. ``wrstn`` low sets
-the update stage to WS_BYPASS and the shift stage to zero. With
+the update stage to WS_BYPASS, the shift stage to zero and WBY to zero. With
 ``select_wir`` high, at the end of a cycle:
 
 * ``capture_wr`` copies the update stage into the shift stage,
@@ -3318,9 +3322,9 @@ depositing a value into it, at the hierarchical paths below (from
 Path of the copies (``copy_a``, ``copy_b``, ``copy_c``)          Type                  Contents
 ================================================================ ===================== ==============================
 ``u_core.u_scan_net.g_node[k].u_node.u_cfg``                     ``cpn_node_cfg_t``    Configuration of node k
-``u_core.u_scan_net.u_root.u_geometry``                          47 bits, below        Pattern geometry in force
-``u_core.u_scan_net.u_root.u_table``                             5N + 1 bits, below    Active flags and capture
-                                                                                       windows of every node
+``u_core.u_scan_net.u_root.u_geometry``                          48 bits, below        Pattern geometry in force
+``u_core.u_scan_net.u_root.u_table``                             9N + 1 bits, below    Active flags, capture windows
+                                                                                       and instructions of every node
 ``u_core.g_wrap[m].u_wrap.u_word_reg``                           ``cpn_repair_word_t`` Repair word of macro m
 ``u_core.g_wrap[m].u_wrap.u_modified_reg``                       1 bit                 Modified flag of macro m
 ``u_core.g_wrap[m].u_wrap.u_state_reg``                          8 bits                Spare pending and aged bits
@@ -3335,10 +3339,14 @@ fields are at the bits given.
 ============== ================== ==================================================
 Register       Bits               Field
 ============== ================== ==================================================
+``u_geometry`` 47                 Some node of the pattern runs a test instruction,
+                                  so G grows by N - 1 (Core wrappers)
 ``u_geometry`` 46:34              F (``frame_bits``, at least B)
 ``u_geometry`` 33:21              F - B
 ``u_geometry`` 20:5               P - 1 (``frames_minus1``)
 ``u_geometry`` 4:0                G, the gap after a capture marker
+``u_table``    5N + 4k + 4 to      Instruction of node k
+               5N + 4k + 1
 ``u_table``    5N                 Some node is active (``net_any_active``)
 ``u_table``    4N + k             Node k is active
 ``u_table``    4k + 3 to 4k       C_k - 1 of node k (``capture_minus1``)
@@ -3346,6 +3354,10 @@ Register       Bits               Field
 
 An upset of one copy of either root register changes neither the gap after
 any capture marker nor whether a STREAM is refused for want of an active host.
+
+The update stage of a core wrapper's WIR (Core wrapper) is voted in the same
+way. Its copies are at ``u_wir.u_update`` below the wrapper instance, each a
+4-bit opcode, reset to WS_BYPASS by ``wrstn``.
 
 The ``disagree`` output of each register is high while its copies differ, and
 it must be low again one cycle after an upset.

@@ -21,6 +21,7 @@
 #include "cpn_packet.h"
 #include "cpn_scan_model.h"
 #include "cpn_tap.h"
+#include "cpn_wrap_model.h"
 
 namespace cpn {
 
@@ -45,6 +46,7 @@ struct TbConfig {
   uint32_t idcode = 0;
   Geom geom[4];
   std::vector<int> macro_type;
+  uint64_t wrapped = 0;  // nodes whose core model sits inside a core wrapper
   const Geom& macro_geom(int macro) const { return geom[macro_type[macro]]; }
   bool flight() const { return build == 1; }
 };
@@ -153,7 +155,12 @@ enum VotedTarget {
   VOTED_REPAIR_WORD = 2,  // repair word of macro m
   VOTED_MODIFIED = 3,     // modified flag of macro m
   VOTED_STATE = 4,        // spare pending and aged bits of macro m
+  VOTED_WIR = 5,          // WIR update stage of the wrapper of node k
 };
+
+inline bool voted_of_macro(int target) {
+  return target == VOTED_REPAIR_WORD || target == VOTED_MODIFIED || target == VOTED_STATE;
+}
 
 // The three copies of one voted register as they stand before a clock edge
 struct VotedCopies {
@@ -299,6 +306,26 @@ class Harness {
   void on_func(FuncHook hook) { func_hook_ = std::move(hook); }
   void on_cycle(std::function<void()> hook) { cycle_hooks_.push_back(std::move(hook)); }
 
+  // Core wrappers. The testbench places cpn_wrapper around the core models of the nodes in
+  // wrapped_mask() and joins their functional pins through the interconnect. Faults (at
+  // most four, on nets of wrapped nodes, output bits 0 to 4) and the driver of the first
+  // wrapped node's inputs 0 to 4 go to the testbench and the model alike, and take effect
+  // in the cycle after the call. A toggling driver inverts all five bits every cycle from
+  // the value given. A bridge between two nodes can close a loop through wrappers that are
+  // transparent (WS_BYPASS, WS_PRELOAD), so set one only while that is not the case.
+  uint64_t wrapped_mask() const { return cfg_.wrapped; }
+  bool is_wrapped(int node) const { return node >= 0 && node < 64 && ((cfg_.wrapped >> node) & 1); }
+  bool set_interconnect_faults(const std::vector<InterconnectFault>& faults);
+  void set_driver(uint32_t value, bool toggle);
+  uint32_t driver_value() const { return driver_value_; }
+  // Functional pins of a wrapped node as sampled before the last edge
+  void func_sample(int node, uint32_t* func_in, uint32_t* func_out) const;
+  // Leaves a wrapped node's wrapper in another instruction: the testbench forces all three
+  // WIR copies to the opcode from the coming falling edge to the next one and releases
+  // them, and the model's wrapper takes the opcode at once. Call it while the network is
+  // idle; returns false for a node that is not wrapped or a force still in progress.
+  bool force_wir(int node, int opcode);
+
   // Voted registers. The testbench reports the copies of the watched register at every
   // edge. start_upset inverts one bit (taken modulo the register's width) of one copy for
   // part of the next cycle, and the harness then checks that only that copy changed, that
@@ -374,6 +401,14 @@ class Harness {
                         const uint32_t* copy_c, bool disagree);
   void dpi_voted_poll(int* target, int* index, int* copy, int* bit);
   void dpi_voted_glitch(int macro);
+  void dpi_wsp(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr, bool update_wr,
+               bool wso);
+  void dpi_core(int node, uint32_t core_si, bool core_shift, bool core_capture, uint32_t core_ce,
+                uint32_t core_in, uint32_t func_in, uint32_t func_out);
+  void dpi_core_now(int node, uint32_t* core_so, uint32_t* state_bits);
+  void dpi_wrap_poll(uint32_t* driver, uint32_t faults[4]);
+  void dpi_wir_glitch(int node);
+  void dpi_wir_force_poll(int* node, int* opcode);
   void dpi_flight_in(bool m_tlast, uint32_t m_tkeep, bool pready, uint32_t prdata, bool pslverr);
   void dpi_flight_ready_moved() { ++tready_follows_valid_; }
   void dpi_flight_out(bool* s_tlast, uint32_t* s_tkeep, bool* psel, bool* penable, bool* pwrite,
@@ -396,6 +431,8 @@ class Harness {
   void end_run();
   std::vector<uint32_t> build_words(const TxPacket& packet, TxRecord& record);
   void check_upset();
+  void check_interconnect();
+  void set_map_faults();
   void apb_edge();
   void note_register_write(uint32_t address, uint32_t data, bool error);
   bool lbist_unsettled(const char* what);
@@ -523,6 +560,23 @@ class Harness {
   std::vector<std::function<void()>> cycle_hooks_;
 
   // Voted registers
+  // Core wrappers
+  std::vector<InterconnectFault> net_faults_;
+  uint32_t driver_value_ = 0;
+  uint32_t driver_set_ = 0;
+  bool driver_pending_ = false;
+  bool driver_toggle_ = false;
+  int wir_force_node_ = -1;
+  int wir_force_opcode_ = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> func_samples_;
+  uint32_t driver_in_force_ = 0;  // during the cycle before the coming edge
+  std::vector<InterconnectFault> faults_in_force_;
+  bool interconnect_failed_ = false;
+  bool faults_pending_ = false;  // set by the test, for the testbench from the next poll
+  bool faults_changed_ = false;  // in force, not yet in the map
+  std::unique_ptr<wrap::Interconnect> interconnect_map_;
+  std::vector<uint32_t> map_func_out_;
+
   int voted_target_ = VOTED_NONE;
   int voted_index_ = 0;
   VotedCopies voted_last_;
@@ -547,16 +601,24 @@ class Harness {
 // The one harness of the run
 Harness& harness();
 
-// Test registry: a test file adds tests with CPN_TEST(name) { ... } and nothing else
+// Test registry: a test file adds tests with CPN_TEST(name) { ... } and nothing else.
+// A test of the core wrappers registers with CPN_WRAP_TEST and runs with the
+// configuration's wrapped nodes; every other test sees every node bare.
 using TestFn = void (*)(Harness&);
 struct TestRegistration {
-  TestRegistration(const char* name, TestFn function);
+  TestRegistration(const char* name, TestFn function, bool wrapped = false);
 };
 TestFn find_test(const std::string& name);
+bool test_wants_wrappers(const std::string& name);
 
 #define CPN_TEST(name)                                                            \
   static void cpn_test_##name(::cpn::Harness& h);                                 \
   static ::cpn::TestRegistration cpn_test_registration_##name(#name, cpn_test_##name); \
+  static void cpn_test_##name(::cpn::Harness& h)
+
+#define CPN_WRAP_TEST(name)                                                             \
+  static void cpn_test_##name(::cpn::Harness& h);                                       \
+  static ::cpn::TestRegistration cpn_test_registration_##name(#name, cpn_test_##name, true); \
   static void cpn_test_##name(::cpn::Harness& h)
 
 }  // namespace cpn

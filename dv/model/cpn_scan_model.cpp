@@ -36,7 +36,8 @@ std::vector<uint32_t> config_payload(int frames, int frame_bits, bool clear_othe
     const int inputs_log2 = std::max(0, compress_inputs_log2(record.inputs));
     words.push_back((static_cast<uint32_t>(record.length - 1) & 0xFFFF) |
                     ((static_cast<uint32_t>(record.capture - 1) & 0xF) << 16) |
-                    (record.compressed ? 1u << 20 : 0) | (static_cast<uint32_t>(inputs_log2) << 21));
+                    (record.compressed ? 1u << 20 : 0) | (static_cast<uint32_t>(inputs_log2) << 21) |
+                    ((static_cast<uint32_t>(record.instruction) & 0xF) << 24));
     words.push_back(record.capture_ce_mask);
   }
   return words;
@@ -117,17 +118,286 @@ void CoreModel::capture(uint32_t ce) {
   }
 }
 
+void CoreModel::capture(uint32_t ce, uint32_t core_in, int internal_chains) {
+  capture(ce);
+  xor_inputs(ce, core_in, internal_chains);
+}
+
+void CoreModel::xor_inputs(uint32_t ce, uint32_t core_in, int internal_chains) {
+  for (int c = 0; c < internal_chains && c < static_cast<int>(ring_.size()); ++c) {
+    if (!((ce >> c) & 1)) continue;
+    ring_[c][head_[c]] ^= static_cast<uint8_t>((core_in >> (c % WRAP_INPUTS)) & 1);
+  }
+}
+
+uint32_t CoreModel::core_state(int internal_chains) const {
+  uint32_t state = 0;
+  if (internal_chains <= 0) return 0;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) {
+    const int c = o % internal_chains;
+    if (c >= static_cast<int>(ring_.size())) continue;
+    state |= static_cast<uint32_t>(ring_[c][head_[c]]) << o;
+  }
+  return state;
+}
+
+// ---------------------------------------------------------------------------
+// Core wrapper of the testbench
+// ---------------------------------------------------------------------------
+
+const char* wir_name(int opcode) {
+  static const char* const names[] = {"WS_BYPASS", "WS_PRELOAD", "WS_EXTEST", "WS_INTEST",
+                                      "WS_CLAMP",  "WS_SAFE",    "WP_EXTEST", "WP_INTEST"};
+  return wir_listed(opcode) ? names[opcode] : "unlisted";
+}
+
+WrapperState::WrapperState() { reset(); }
+
+void WrapperState::reset() {
+  wir = WS_BYPASS;
+  wir_shift = 0;
+  for (int i = 0; i < WRAP_INPUTS; ++i) update[i] = (WRAP_SAFE_INPUTS >> i) & 1;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) update[WRAP_INPUTS + o] = (WRAP_SAFE_OUTPUTS >> o) & 1;
+}
+
+uint32_t WrapperState::update_inputs() const {
+  uint32_t bits = 0;
+  for (int i = 0; i < WRAP_INPUTS; ++i) bits |= static_cast<uint32_t>(update[i]) << i;
+  return bits;
+}
+
+uint32_t WrapperState::update_outputs() const {
+  uint32_t bits = 0;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) bits |= static_cast<uint32_t>(update[WRAP_INPUTS + o]) << o;
+  return bits;
+}
+
+uint32_t WrapperState::core_in(uint32_t func_in) const {
+  switch (decoded()) {
+    case WS_EXTEST:
+    case WP_EXTEST:
+    case WS_SAFE: return WRAP_SAFE_INPUTS;
+    case WS_INTEST:
+    case WP_INTEST:
+    case WS_CLAMP: return update_inputs();
+    default: return func_in & width_mask(WRAP_INPUTS);
+  }
+}
+
+uint32_t WrapperState::func_out(uint32_t core_out) const {
+  switch (decoded()) {
+    case WS_EXTEST:
+    case WP_EXTEST:
+    case WS_CLAMP: return update_outputs();
+    case WS_INTEST:
+    case WP_INTEST:
+    case WS_SAFE: return WRAP_SAFE_OUTPUTS;
+    default: return core_out & width_mask(WRAP_OUTPUTS);
+  }
+}
+
+std::pair<int, int> wbr_chain_cells(int chain) {
+  const int q = WRAP_CELLS / WRAP_WBR_CHAINS;
+  const int r = WRAP_CELLS % WRAP_WBR_CHAINS;
+  const int first = chain * q + std::min(chain, r);
+  return {first, chain < r ? q + 1 : q};
+}
+
+uint32_t wrap_core_out(uint32_t core_in, uint32_t state) {
+  uint32_t out = 0;
+  for (int o = 0; o < WRAP_OUTPUTS; ++o) {
+    const uint32_t bit = ((core_in >> o) ^ (core_in >> ((o + 1) % WRAP_OUTPUTS)) ^ (state >> o)) & 1;
+    out |= bit << o;
+  }
+  return out;
+}
+
+std::vector<uint32_t> interconnect_inputs(uint64_t wrapped, const std::vector<uint32_t>& func_out,
+                                          uint32_t driver, const std::vector<InterconnectFault>& faults) {
+  const int nodes = static_cast<int>(func_out.size());
+  std::vector<int> order;
+  for (int k = 0; k < nodes; ++k)
+    if ((wrapped >> k) & 1) order.push_back(k);
+
+  // Apply stuck-at faults, then bridges, to the nets
+  std::vector<uint32_t> net = func_out;
+  for (const InterconnectFault& fault : faults) {
+    if (fault.node < 0 || fault.node >= nodes) continue;
+    const uint32_t bit = 1u << fault.bit;
+    if (fault.kind == InterconnectFault::STUCK_0) net[fault.node] &= ~bit;
+    else if (fault.kind == InterconnectFault::STUCK_1) net[fault.node] |= bit;
+  }
+  for (const InterconnectFault& fault : faults) {
+    if (fault.kind != InterconnectFault::BRIDGE) continue;
+    if (fault.node < 0 || fault.node >= nodes || fault.other_node < 0 || fault.other_node >= nodes) continue;
+    const uint32_t both = (net[fault.node] >> fault.bit) & (net[fault.other_node] >> fault.other_bit) & 1;
+    net[fault.node] = (net[fault.node] & ~(1u << fault.bit)) | both << fault.bit;
+    net[fault.other_node] = (net[fault.other_node] & ~(1u << fault.other_bit)) | both << fault.other_bit;
+  }
+
+  // Link downstream on inputs 0 to 4 and upstream on inputs 5 to 7
+  std::vector<uint32_t> func_in(nodes, 0);
+  const int m = static_cast<int>(order.size());
+  for (int j = 0; j < m; ++j) {
+    const uint32_t down = j == 0 ? driver & 0x1F : net[order[j - 1]] & 0x1F;
+    const uint32_t up = (j < m - 1 ? net[order[j + 1]] : net[order[0]]) & 0x7;
+    func_in[order[j]] = down | up << 5;
+  }
+  return func_in;
+}
+
+// ---------------------------------------------------------------------------
+// Wrapped network: shifts, capture windows and the interconnect, for the checker's
+// model and the stimulus generator alike
+// ---------------------------------------------------------------------------
+
+// Functional outputs of every node from the wrappers and cores, with the interconnect
+// settled (a bridge can feed a net back into itself)
+std::vector<uint32_t> network_func_out(const NetworkView& net) {
+  std::vector<uint32_t> out(net.num_nodes, 0), in(net.num_nodes, 0);
+  if (net.wrapped == 0) return out;
+  for (int pass = 0; pass < 2 * net.num_nodes + 2; ++pass) {
+    std::vector<uint32_t> next(net.num_nodes, 0);
+    for (int k = 0; k < net.num_nodes; ++k) {
+      if (!((net.wrapped >> k) & 1)) continue;
+      const WrapperState& wrapper = (*net.wrappers)[k];
+      const uint32_t state = (*net.cores)[k].core_state(net.channels - WRAP_WBR_CHAINS);
+      next[k] = wrapper.func_out(wrap_core_out(wrapper.core_in(in[k]), state));
+    }
+    in = interconnect_inputs(net.wrapped, next, net.driver, *net.faults);
+    if (next == out && pass > 0) break;
+    out = next;
+  }
+  return out;
+}
+
+// One shift of a host under its instruction; returns the scan-out it takes
+uint32_t network_shift(const NetworkView& net, const NetConfig& config, int node, uint32_t scan_in,
+                       uint32_t ce) {
+  CoreModel& core = (*net.cores)[node];
+  const int opcode = config.node[node].instruction;
+  if (!((net.wrapped >> node) & 1)) {
+    // A bare core under a serial instruction sees nothing, and its wso is tied low
+    if (wir_serial(opcode)) return 0;
+    const uint32_t out = core.scan_out();
+    core.shift(scan_in, ce);
+    return out;
+  }
+  WrapperState& wrapper = (*net.wrappers)[node];
+  const int internal = net.channels - WRAP_WBR_CHAINS;
+  const uint32_t internal_mask = width_mask(internal);
+
+  // Serial: the whole WBR between wsi and wso
+  if (wir_serial(opcode)) {
+    const uint32_t out = wrapper.shift[0];
+    for (int i = 0; i + 1 < WRAP_CELLS; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+    wrapper.shift[WRAP_CELLS - 1] = scan_in & 1;
+    return out;
+  }
+
+  // Internal chains on the low channels, WBR chains above them under a parallel instruction
+  uint32_t out = core.scan_out() & internal_mask;
+  if (opcode != WP_EXTEST) core.shift(scan_in & internal_mask, ce & internal_mask);
+  if (wir_parallel(opcode)) {
+    for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+      const auto [first, count] = wbr_chain_cells(c);
+      const int channel = internal + c;
+      out |= static_cast<uint32_t>(wrapper.shift[first]) << channel;
+      if (!((ce >> channel) & 1)) continue;
+      for (int i = first; i + 1 < first + count; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+      wrapper.shift[first + count - 1] = (scan_in >> channel) & 1;
+    }
+  }
+  return out;
+}
+
+// Every capture window of a pattern in absolute order from the capture marker leaving
+// the root (cycle 0): a host under a functional instruction captures in cycles k + 3 to
+// k + 2 + C_k, one under a test instruction updates in N + 2 and captures in N + 3 to
+// N + 1 + C_k. Wrapped cores capture with their inputs, so the interconnect is evaluated
+// before every edge.
+void network_windows(const NetworkView& net, const NetConfig& config) {
+  const int internal = net.channels - WRAP_WBR_CHAINS;
+  const uint32_t channel_mask = width_mask(net.channels);
+  const int nodes = net.num_nodes;
+  int last = 0;
+  for (int k = 0; k < nodes; ++k) {
+    const NodeConfig& node = config.node[k];
+    if (node.active) last = std::max(last, (wir_test(node.instruction) ? nodes + 1 : k + 2) + node.capture);
+  }
+  for (int u = 3; u <= last; ++u) {
+    const std::vector<uint32_t> func_in =
+        interconnect_inputs(net.wrapped, network_func_out(net), net.driver, *net.faults);
+    std::vector<std::pair<int, uint32_t>> captured;
+    for (int k = 0; k < nodes; ++k) {
+      const NodeConfig& node = config.node[k];
+      if (!node.active) continue;
+      const int opcode = node.instruction;
+      const bool test = wir_test(opcode);
+      const int first = test ? nodes + 3 : k + 3;
+      const int final_cycle = test ? nodes + 1 + node.capture : k + 2 + node.capture;
+      if (!((net.wrapped >> k) & 1)) {
+        if (u >= first && u <= final_cycle) (*net.cores)[k].capture(node.capture_ce_mask & channel_mask);
+        continue;
+      }
+      WrapperState& wrapper = (*net.wrappers)[k];
+      const uint32_t core_in = wrapper.core_in(func_in[k]);
+      const uint32_t core_out = wrap_core_out(core_in, (*net.cores)[k].core_state(internal));
+
+      // Update alone, then the boundary's capture with the core's first
+      if (test && u == nodes + 2) wrapper.update = wrapper.shift;
+      if (test && u == first) {
+        for (int i = 0; i < WRAP_INPUTS; ++i)
+          wrapper.shift[i] = wir_extest(opcode) ? (func_in[k] >> i) & 1 : wrapper.update[i];
+        for (int o = 0; o < WRAP_OUTPUTS; ++o) wrapper.shift[WRAP_INPUTS + o] = (core_out >> o) & 1;
+      }
+      if (!wir_extest(opcode) && u >= first && u <= final_cycle)
+        captured.push_back({k, wrapper_holds_inputs(wrapper.decoded()) ? core_in : 0});
+    }
+
+    // The cores capture at the edge that ends the cycle
+    for (const auto& [k, core_in] : captured)
+      (*net.cores)[k].capture(config.node[k].capture_ce_mask & channel_mask & width_mask(internal), core_in,
+                              internal);
+  }
+}
+
 // ---------------------------------------------------------------------------
 // Stimulus
 // ---------------------------------------------------------------------------
 
 PatternGen::PatternGen(int num_nodes, int channels, uint64_t seed) : channels_(channels), rng_(seed) {
   for (int k = 0; k < num_nodes; ++k) cores_.emplace_back(k, channels, 1);
+  wrappers_.resize(num_nodes);
   config_.node.resize(num_nodes);
   node_mismatch_.assign(num_nodes, 0.0);
   last_inputs_.resize(num_nodes);
   last_scan_in_.resize(num_nodes);
   last_outputs_.resize(num_nodes);
+}
+
+void PatternGen::set_config(const NetConfig& config) {
+  for (size_t k = 0; k < config.node.size() && k < wrappers_.size(); ++k)
+    if (k < config_.node.size() && config.node[k].instruction != config_.node[k].instruction)
+      wrappers_[k].wir = config.node[k].instruction;
+  config_ = config;
+}
+
+void PatternGen::set_wrapped(uint64_t mask) {
+  wrapped_ = mask;
+  for (size_t k = 0; k < cores_.size(); ++k)
+    cores_[k].set_wrapped_chains((mask >> k) & 1 ? channels_ - WRAP_WBR_CHAINS : -1);
+}
+
+void PatternGen::sync(const ScanBench& bench) {
+  for (size_t k = 0; k < cores_.size(); ++k) {
+    cores_[k] = bench.model_core(static_cast<int>(k));
+    wrappers_[k] = bench.wrapper(static_cast<int>(k));
+  }
+}
+
+NetworkView PatternGen::view() {
+  return {static_cast<int>(cores_.size()), channels_, wrapped_, driver_, &no_faults_, &cores_, &wrappers_};
 }
 
 void PatternGen::set_compressed_inputs(int node, std::vector<uint32_t> inputs_per_used_frame) {
@@ -178,7 +448,7 @@ std::vector<uint32_t> PatternGen::pattern(double mismatch_rate, double unmask_ra
     for (int f = first_frame; f < frames; ++f) {
       uint64_t base = static_cast<uint64_t>(f) * frame_bits + node.slot_offset;
       uint32_t scan_in = static_cast<uint32_t>(rng_()) & width_mask(w);
-      uint32_t out = cores_[k].scan_out();
+      const uint32_t out = network_shift(view(), config_, static_cast<int>(k), scan_in & channel_mask, ce);
       for (int c = 0; c < w; ++c) {
         words[(base + c) / 32] &= ~(1u << ((base + c) % 32));
         set_bit(base + c, (scan_in >> c) & 1);
@@ -196,16 +466,11 @@ std::vector<uint32_t> PatternGen::pattern(double mismatch_rate, double unmask_ra
           set_bit(m, mask);
         }
       }
-      cores_[k].shift(scan_in & channel_mask, ce);
     }
   }
 
   // Capture in every active host
-  for (size_t k = 0; k < config_.node.size(); ++k) {
-    const NodeConfig& node = config_.node[k];
-    if (!node.active) continue;
-    for (int i = 0; i < node.capture; ++i) cores_[k].capture(node.capture_ce_mask & channel_mask);
-  }
+  network_windows(view(), config_);
   given_inputs_.clear();
   given_compare_.clear();
   return words;
@@ -261,7 +526,7 @@ void PatternGen::compressed_slots(int k, double mismatch_rate, double unmask_rat
     // Shift j: scan_in from the register, compare on the compacted scan-out
     const int j = u - warmup;
     const uint32_t scan_in = decompress_channels(state, 32) & width & channel_mask;
-    const uint8_t outputs = compact(cores_[k].scan_out() & width);
+    const uint8_t outputs = compact(network_shift(view(), config_, k, scan_in, ce) & width);
     last_scan_in_[k].push_back(scan_in);
     last_outputs_[k].push_back(outputs);
     if (node.compare) {
@@ -280,7 +545,6 @@ void PatternGen::compressed_slots(int k, double mismatch_rate, double unmask_rat
         put(base + inputs + COMPACT_OUTPUTS + o, mask >> o);
       }
     }
-    cores_[k].shift(scan_in, ce);
   }
 }
 
@@ -299,6 +563,8 @@ ScanBench::ScanBench(int num_nodes, int bus_width, int channels, int log_depth, 
     pin_cores_.emplace_back(k, channels, 1);
   }
   hosts_.resize(num_nodes);
+  model_wrappers_.resize(num_nodes);
+  pin_wrappers_.resize(num_nodes);
   reset();
 }
 
@@ -328,6 +594,17 @@ void ScanBench::reset() {
     hosts_[k].next_frame = -1;
     model_cores_[k] = pin_cores_[k];
   }
+  // wrstn takes every wrapper back to WS_BYPASS with U at the safe values; S keeps what
+  // the pins left in it
+  for (int k = 0; k < num_nodes_; ++k) {
+    pin_wrappers_[k].reset();
+    model_wrappers_[k] = pin_wrappers_[k];
+  }
+  wrapper_error_ = 0;
+  wir_base_.clear();
+  pending_gaps_.clear();
+  config_refusal_.clear();
+  instruction_changed_ = false;
   run_active_ = false;
   abort_possible_ = false;
   route_mailbox_ = false;
@@ -356,6 +633,7 @@ void ScanBench::reset_counters() {
   scan_bits_seen_ = 0;
   first_shift_cycle_ = 0;
   last_shift_cycle_ = 0;
+  failing_list_.clear();
 }
 
 void ScanBench::add_core_fault(int node, int channel, int cell, int value) {
@@ -391,7 +669,33 @@ bool ScanBench::any_active() const {
 }
 
 bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
-  if (partial()) return false;
+  config_refusal_.clear();
+  if (partial()) {
+    config_refusal_ = "a pattern is partly sent";
+    return false;
+  }
+  // Refuse the whole CONFIG on any record's instruction, whatever its node
+  for (size_t j = 0; 2 + 3 * j + 2 < payload.size(); ++j) {
+    const uint32_t w0 = payload[2 + 3 * j];
+    const uint32_t w1 = payload[3 + 3 * j];
+    const int opcode = static_cast<int>((w1 >> 24) & 0xF);
+    const int capture = static_cast<int>((w1 >> 16) & 0xF) + 1;
+    const int channels = static_cast<int>((w0 >> 10) & 0x1F) + 1;
+    const bool compressed = (w1 >> 20) & 1;
+    char text[160];
+    if (!wir_listed(opcode))
+      snprintf(text, sizeof text, "record %zu has the unlisted instruction %d", j, opcode);
+    else if (wir_test(opcode) && capture < 2)
+      snprintf(text, sizeof text, "record %zu has %s with C = 1", j, wir_name(opcode));
+    else if (wir_serial(opcode) && (channels != 1 || compressed))
+      snprintf(text, sizeof text, "record %zu has %s with w = %d%s", j, wir_name(opcode), channels,
+               compressed ? " and compression" : "");
+    else
+      continue;
+    config_refusal_ = text;
+    return false;
+  }
+  instruction_changed_ = false;
   if (payload.size() < 2) return true;
   NetConfig next = config_;
   next.frames = static_cast<int>(payload[0] & 0xFFFF) + 1;
@@ -414,6 +718,7 @@ bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
     record.capture_ce_mask = w2;
     record.compressed = (w1 >> 20) & 1;
     record.inputs = 1 << ((w1 >> 21) & 3);
+    record.instruction = static_cast<int>((w1 >> 24) & 0xF);
     next.node[node] = record;
     named[node] = true;
   }
@@ -422,7 +727,71 @@ bool ScanBench::accept_config(const std::vector<uint32_t>& payload) {
       if (!named[k]) next.node[k].active = false;
   config_ = next;
   for (auto& host : hosts_) host.next_frame = -1;
+
+  // Load the WIR of every node whose instruction changes, reading back the one it holds
+  for (int k = 0; k < num_nodes_; ++k) {
+    HostState& host = hosts_[k];
+    const int opcode = config_.node[k].instruction;
+    if (opcode == host.loaded_opcode) continue;
+    instruction_changed_ = true;
+    WrapperState& wrapper = model_wrappers_[k];
+    const int readback = is_wrapped(k) ? wrapper.wir : 0;
+    if (readback != host.loaded_opcode) wrapper_error_ |= 1ull << k;
+    ExpectedScan load;
+    load.wir_load = true;
+    load.pattern = config_count_;
+    load.scan_in = static_cast<uint32_t>(opcode);
+    load.out = static_cast<uint32_t>(readback);
+    load.instruction = opcode;
+    host.queue.push_back(load);
+    host.loaded_opcode = opcode;
+    if (is_wrapped(k)) {
+      wrapper.wir = opcode;
+      wrapper.wir_shift = opcode;
+    }
+  }
+  if (instruction_changed_)
+    for (int k = 0; k < num_nodes_; ++k) {
+      HostState& host = hosts_[k];
+      if (!host.queue.empty() && host.queue.back().wir_load && host.queue.back().pattern == config_count_) continue;
+      ExpectedScan gap;
+      gap.root_gap = true;
+      gap.pattern = config_count_;
+      host.queue.push_back(gap);
+    }
+  ++config_count_;
   return true;
+}
+
+// The first word a host sees after an instruction change: the end marker left the root in
+// cycle t = base - 3, and the root sent nothing before t + 9, so the host acts no earlier
+// than base + k + 9. The check waits until some host's load has given the base.
+void ScanBench::note_activity(int node, uint64_t cycle, const char* what) {
+  HostState& host = hosts_[node];
+  if (host.gap_config < 0) return;
+  pending_gaps_.push_back({host.gap_config, node, cycle, what});
+  host.gap_config = -1;
+  check_gaps();
+}
+
+void ScanBench::check_gaps() {
+  char text[256];
+  for (auto it = pending_gaps_.begin(); it != pending_gaps_.end();) {
+    auto known = wir_base_.find(static_cast<uint32_t>(it->config));
+    if (known == wir_base_.end()) {
+      ++it;
+      continue;
+    }
+    const int64_t earliest = known->second + it->node + WIR_ROOT_GAP + 1;
+    if (static_cast<int64_t>(it->cycle) < earliest) {
+      snprintf(text, sizeof text,
+               "scan: host %d %s in cycle %lu, inside the root's gap after an instruction change "
+               "(nothing before cycle %ld)",
+               it->node, it->what, static_cast<unsigned long>(it->cycle), static_cast<long>(earliest));
+      report(text);
+    }
+    it = pending_gaps_.erase(it);
+  }
 }
 
 bool ScanBench::accept_stream(const std::vector<uint32_t>& payload) {
@@ -477,7 +846,8 @@ void ScanBench::take_frames(bool pattern_complete) {
       shift.index = node.length <= frames ? f - (frames - node.length) : node.length - frames + f;
       shift.scan_in = scan_in & channel_mask;
       shift.ce = width_mask(w) & channel_mask;
-      shift.out = model_cores_[k].scan_out();
+      shift.instruction = node.instruction;
+      shift.out = model_shift(k, shift.scan_in, shift.ce);
       shift.last = shift.index == node.length - 1;
       host.queue.push_back(shift);
 
@@ -486,6 +856,7 @@ void ScanBench::take_frames(bool pattern_complete) {
         uint32_t xor_vector = (shift.out ^ expect) & mask & width_mask(w) & channel_mask;
         if (xor_vector) {
           ++failing_shifts_;
+          if (failing_list_.size() < FAILING_LIST_LIMIT) failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
           sticky_ |= 1ull << k;
           HostLog& log = logs_[pattern_count_].hosts[k];
           if (static_cast<int>(log.entries.size()) < log_depth_) {
@@ -499,7 +870,6 @@ void ScanBench::take_frames(bool pattern_complete) {
           }
         }
       }
-      model_cores_[k].shift(shift.scan_in, shift.ce);
       ++host.next_frame;
     }
   }
@@ -548,7 +918,8 @@ void ScanBench::compressed_frames(int k, size_t available) {
     shift.index = u - warmup;
     shift.scan_in = decompress_channels(host.decompressor, 32) & width & channel_mask;
     shift.ce = width & channel_mask;
-    shift.out = model_cores_[k].scan_out();
+    shift.instruction = node.instruction;
+    shift.out = model_shift(k, shift.scan_in, shift.ce);
     shift.last = shift.index == node.length - 1;
     host.queue.push_back(shift);
 
@@ -558,6 +929,7 @@ void ScanBench::compressed_frames(int k, size_t available) {
       const uint8_t xor_vector = static_cast<uint8_t>((outputs ^ expect) & mask);
       if (xor_vector) {
         ++failing_shifts_;
+        if (failing_list_.size() < FAILING_LIST_LIMIT) failing_list_.push_back({pattern_count_, k, shift.index, xor_vector});
         sticky_ |= 1ull << k;
         HostLog& log = logs_[pattern_count_].hosts[k];
         if (static_cast<int>(log.entries.size()) < log_depth_) {
@@ -572,27 +944,31 @@ void ScanBench::compressed_frames(int k, size_t available) {
         }
       }
     }
-    model_cores_[k].shift(shift.scan_in, shift.ce);
   }
 }
 
 void ScanBench::finish_pattern() {
   const uint32_t channel_mask = width_mask(channels_);
   int max_capture = 0;
-  for (const NodeConfig& node : config_.node)
-    if (node.active) max_capture = std::max(max_capture, node.capture);
+  bool test = false;
+  for (const NodeConfig& node : config_.node) {
+    if (!node.active) continue;
+    max_capture = std::max(max_capture, node.capture);
+    test = test || wir_test(node.instruction);
+  }
   for (int k = 0; k < num_nodes_; ++k) {
     const NodeConfig& node = config_.node[k];
     if (!node.active) continue;
     ExpectedScan window;
     window.capture = true;
     window.pattern = pattern_count_;
-    window.capture_cycles = node.capture;
-    window.gap = max_capture + CAPTURE_MARGIN;
+    window.instruction = node.instruction;
+    window.capture_cycles = wir_test(node.instruction) ? node.capture - 1 : node.capture;
+    window.gap = max_capture + CAPTURE_MARGIN + (test ? num_nodes_ - 1 : 0);
     window.ce = node.capture_ce_mask & channel_mask;
     hosts_[k].queue.push_back(window);
-    for (int i = 0; i < node.capture; ++i) model_cores_[k].capture(window.ce);
   }
+  model_windows();
   for (auto& host : hosts_) host.next_frame = -1;
   pattern_bits_.clear();
   ++pattern_count_;
@@ -603,6 +979,28 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
   HostState& host = hosts_[node];
   CoreModel& core = pin_cores_[node];
   char text[256];
+  // A wrapped core follows core_pins, which has already acted on this edge
+  const bool wrapped = is_wrapped(node);
+  const uint32_t internal_mask = wrapped ? width_mask(channels_ - WRAP_WBR_CHAINS) : 0xFFFFFFFFu;
+  const uint32_t core_before = wrapped && host.core_cycle == cycle ? host.core_scan_before : core.scan_out();
+  while (!host.queue.empty() && host.queue.front().root_gap) {
+    host.gap_config = static_cast<int64_t>(host.queue.front().pattern);
+    host.queue.pop_front();
+  }
+
+  // Nothing on the WPP while the WSP loads the WIR or shifts serially
+  if ((shift || capture) && host.wir_step >= 0) {
+    snprintf(text, sizeof text, "scan: host %d shifts or captures during its WIR load (cycle %lu)", node,
+             static_cast<unsigned long>(cycle));
+    report(text);
+  }
+  if (host.serial_cycle == cycle && (shift || capture || scan_in != 0 || ce != 0)) {
+    snprintf(text, sizeof text,
+             "scan: host %d drives scan_shift %d scan_capture %d scan_in %08x scan_ce %08x in a serial "
+             "shift cycle, expected all low (cycle %lu)",
+             node, shift, capture, scan_in, ce, static_cast<unsigned long>(cycle));
+    report(text);
+  }
 
   // Close a capture window that has ended
   if (host.window_open && !capture) {
@@ -626,6 +1024,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
     bool at_marker = !host.queue.empty() && host.queue.front().lbist;
     if (!host.started && at_marker && shift) {
       host.started = true;
+      note_activity(node, cycle, "starts a logic BIST run");
       run_cycle(node, scan_in, shift, capture, ce, cycle);
       return core.scan_out();
     }
@@ -640,12 +1039,15 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
 
   if (shift) {
     bool loaded = false;
-    if (host.queue.empty() || host.queue.front().capture || host.queue.front().lbist) {
+    if (host.queue.empty() || host.queue.front().capture || host.queue.front().lbist ||
+        host.queue.front().wir_load || wir_serial(host.queue.front().instruction)) {
       snprintf(text, sizeof text, "scan: host %d shifts with no shift expected (cycle %lu)%s", node,
                static_cast<unsigned long>(cycle),
-               host.queue.empty()               ? ""
-               : host.queue.front().lbist ? ", a logic BIST run was expected"
-                                          : ", a capture window was expected");
+               host.queue.empty()                  ? ""
+               : host.queue.front().lbist          ? ", a logic BIST run was expected"
+               : host.queue.front().wir_load       ? ", a WIR load was expected"
+               : host.queue.front().capture        ? ", a capture window was expected"
+                                                   : ", a serial shift on the WSP was expected");
       report(text);
     } else {
       const ExpectedScan& expected = host.queue.front();
@@ -658,14 +1060,16 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
                  expected.ce, static_cast<unsigned long>(cycle));
         report(text);
       }
-      if (core.scan_out() != expected.out) {
+      if ((core_before & internal_mask) != (expected.out & internal_mask)) {
         snprintf(text, sizeof text,
                  "scan: core %d shows scan_out %08x at pattern %u shift %d, model %08x", node,
-                 core.scan_out(), expected.pattern, expected.index, expected.out);
+                 core_before & internal_mask, expected.pattern, expected.index,
+                 expected.out & internal_mask);
         report(text);
       }
       host.queue.pop_front();
     }
+    note_activity(node, cycle, "shifts");
     // Check the quiet gap after the previous capture marker
     if (host.window_gap >= 0) {
       if (cycle < host.window_start + host.window_gap + 1) {
@@ -676,7 +1080,8 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       }
       host.window_gap = -1;
     }
-    core.shift(scan_in, ce);
+    if (!wrapped) core.shift(scan_in, ce);
+    if (wrapped) mirror_shift(node, scan_in, ce);
     if (loaded) {
       host.loaded.resize(core.channels());
       for (int c = 0; c < core.channels(); ++c) host.loaded[c] = core.chain(c);
@@ -687,6 +1092,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
     scan_bits_seen_ += __builtin_popcount(ce);
     host.last_scan_in = scan_in;
   } else if (capture) {
+    uint64_t start_offset = 0;
     if (!host.window_open) {
       if (host.queue.empty() || !host.queue.front().capture) {
         snprintf(text, sizeof text, "scan: host %d opens a capture window with %s (cycle %lu)",
@@ -700,12 +1106,23 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
         host.window_ce = ce;
       } else {
         const ExpectedScan& window = host.queue.front();
+        const bool test = wir_test(window.instruction);
         host.window_expected = window.capture_cycles;
         host.window_ce = window.ce;
         host.window_gap = window.gap;
+        if (test && !(host.update_cycle + 1 == cycle && updates_seen_ > 0)) {
+          snprintf(text, sizeof text,
+                   "scan: host %d opens its window under %s without update_wr alone in the cycle "
+                   "before (cycle %lu)",
+                   node, wir_name(window.instruction), static_cast<unsigned long>(cycle));
+          report(text);
+        }
+        note_activity(node, test ? cycle - num_nodes_ + node : cycle, "opens a capture window");
 
-        // Every host sees the marker one cycle after the host before it
-        int64_t base = static_cast<int64_t>(cycle) - node;
+        // Every host sees the marker one cycle after the host before it, and one under a
+        // test instruction opens its window as node N - 1 would
+        int64_t base = static_cast<int64_t>(cycle) - (test ? num_nodes_ : node);
+        if (test) start_offset = static_cast<uint64_t>(num_nodes_ - node);
         auto known = window_base_.find(window.pattern);
         if (known == window_base_.end()) {
           window_base_[window.pattern] = base;
@@ -722,7 +1139,8 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       }
       host.window_open = true;
       host.window_cycles = 0;
-      host.window_start = cycle;
+      // The gap counts from where the window of the pattern's marker would open at this host
+      host.window_start = cycle - start_offset;
     }
     if (ce != host.window_ce) {
       snprintf(text, sizeof text, "scan: host %d capture ce %08x, expected %08x (cycle %lu)", node,
@@ -730,7 +1148,7 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       report(text);
     }
     ++host.window_cycles;
-    core.capture(ce);
+    if (!wrapped) core.capture(ce);
   } else {
     if (ce != 0 && !host.reported_ce) {
       snprintf(text, sizeof text, "scan: host %d scan_ce %08x outside shift and capture (cycle %lu)",
@@ -738,6 +1156,8 @@ uint32_t ScanBench::pins(int node, uint32_t scan_in, bool shift, bool capture, u
       report(text);
       host.reported_ce = true;
     }
+    // A serial shift takes scan_in low, checked above
+    if (host.serial_cycle == cycle) host.last_scan_in = scan_in;
     if (scan_in != host.last_scan_in) {
       snprintf(text, sizeof text, "scan: host %d scan_in changed to %08x without a shift (cycle %lu)",
                node, scan_in, static_cast<unsigned long>(cycle));
@@ -910,6 +1330,317 @@ std::string ScanBench::pending_text() const {
 }
 
 // ---------------------------------------------------------------------------
+// Core wrappers
+// ---------------------------------------------------------------------------
+
+void ScanBench::set_wrapped(uint64_t mask) {
+  wrapped_ = num_nodes_ >= 64 ? mask : mask & ((1ull << num_nodes_) - 1);
+  for (int k = 0; k < num_nodes_; ++k) {
+    const int chains = is_wrapped(k) ? channels_ - WRAP_WBR_CHAINS : -1;
+    model_cores_[k].set_wrapped_chains(chains);
+    pin_cores_[k].set_wrapped_chains(chains);
+  }
+}
+
+void ScanBench::set_wrapper_wir(int node, int opcode) {
+  model_wrappers_[node].wir = opcode & 0xF;
+  pin_wrappers_[node].wir = opcode & 0xF;
+  hosts_[node].pin_opcode = opcode & 0xF;
+}
+
+void ScanBench::reset_wrapper(int node) {
+  model_wrappers_[node].reset();
+  pin_wrappers_[node].reset();
+  hosts_[node].pin_opcode = WS_BYPASS;
+}
+
+uint32_t ScanBench::core_state(int node) const {
+  return pin_cores_[node].core_state(channels_ - WRAP_WBR_CHAINS);
+}
+
+std::vector<uint32_t> ScanBench::model_func_out() const { return network_func_out(model_view()); }
+
+uint32_t ScanBench::model_shift(int node, uint32_t scan_in, uint32_t ce) {
+  return network_shift(model_view(), config_, node, scan_in, ce);
+}
+
+void ScanBench::model_windows() { network_windows(model_view(), config_); }
+
+NetworkView ScanBench::model_view() const {
+  return {num_nodes_, channels_, wrapped_, driver_, &faults_,
+          const_cast<std::vector<CoreModel>*>(&model_cores_),
+          const_cast<std::vector<WrapperState>*>(&model_wrappers_)};
+}
+
+uint32_t ScanBench::predicted_func_out(int node) const { return model_func_out()[node]; }
+
+uint32_t ScanBench::predicted_core_in(int node) const {
+  const std::vector<uint32_t> in = interconnect_inputs(wrapped_, model_func_out(), driver_, faults_);
+  return model_wrappers_[node].core_in(in[node]);
+}
+
+void ScanBench::wsp_pins(int node, bool wsi, bool select_wir, bool shift_wr, bool capture_wr,
+                         bool update_wr, bool wso, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  char text[256];
+  const unsigned long at = static_cast<unsigned long>(cycle);
+
+  // The configuration of an instruction change has taken effect at a host with no load
+  while (!host.queue.empty() && host.queue.front().root_gap) {
+    host.gap_config = static_cast<int64_t>(host.queue.front().pattern);
+    host.queue.pop_front();
+  }
+  if (static_cast<int>(shift_wr) + capture_wr + update_wr > 1) {
+    snprintf(text, sizeof text, "wsp: host %d raises more than one of shift_wr, capture_wr, update_wr (cycle %lu)",
+             node, at);
+    report(text);
+  }
+
+  // WIR load: capture, four shifts with the opcode LSB first, update, all with select_wir
+  if (host.wir_step >= 0 || (select_wir && !host.queue.empty() && host.queue.front().wir_load)) {
+    if (host.wir_step < 0) {
+      const ExpectedScan& load = host.queue.front();
+      host.wir_step = 0;
+      host.wir_opcode = static_cast<int>(load.scan_in);
+      host.wir_readback = static_cast<int>(load.out);
+      host.wir_config = static_cast<int64_t>(load.pattern);
+      note_activity(node, cycle, "starts a WIR load");
+      const int64_t base = static_cast<int64_t>(cycle) - node;
+      auto known = wir_base_.find(load.pattern);
+      if (known == wir_base_.end()) {
+        wir_base_[load.pattern] = base;
+        if (wir_base_.size() > 64) wir_base_.erase(wir_base_.begin());
+        check_gaps();
+      } else if (known->second != base) {
+        snprintf(text, sizeof text,
+                 "wsp: host %d starts its WIR load in cycle %lu, %ld cycles off the one-cycle-per-node "
+                 "timing of other hosts",
+                 node, at, static_cast<long>(base - known->second));
+        report(text);
+      }
+      host.queue.pop_front();
+    }
+    const int step = host.wir_step;
+    const bool want_shift = step >= 1 && step <= WIR_BITS;
+    const bool want_wsi = want_shift ? (host.wir_opcode >> (step - 1)) & 1 : wsi;
+    if (!select_wir || capture_wr != (step == 0) || shift_wr != want_shift ||
+        update_wr != (step == WIR_LOAD_LENGTH - 1) || wsi != want_wsi) {
+      snprintf(text, sizeof text,
+               "wsp: host %d WIR load of %s cycle %d: select_wir %d capture_wr %d shift_wr %d update_wr %d "
+               "wsi %d (cycle %lu)",
+               node, wir_name(host.wir_opcode), step, select_wir, capture_wr, shift_wr, update_wr, wsi, at);
+      report(text);
+    }
+    if (want_shift && is_wrapped(node) && wso != (((host.wir_readback >> (step - 1)) & 1) != 0)) {
+      snprintf(text, sizeof text, "wsp: host %d WIR readback bit %d is %d, model %d (cycle %lu)", node,
+               step - 1, wso, (host.wir_readback >> (step - 1)) & 1, at);
+      report(text);
+    }
+    if (++host.wir_step == WIR_LOAD_LENGTH) {
+      host.wir_step = -1;
+      host.wir_end = cycle;
+      host.gap_config = host.wir_config;
+      host.pin_opcode_before = host.pin_opcode;
+      host.pin_opcode = host.wir_opcode;
+      ++wir_loads_seen_;
+    }
+    host.last_wsi = wsi;
+    return;
+  }
+  if (select_wir) {
+    snprintf(text, sizeof text, "wsp: host %d raises select_wir outside a WIR load (cycle %lu)", node, at);
+    report(text);
+  }
+
+  // Serial shift of channel 0 through the WSP
+  if (shift_wr) {
+    if (host.queue.empty() || host.queue.front().capture || host.queue.front().lbist ||
+        host.queue.front().wir_load || !wir_serial(host.queue.front().instruction)) {
+      snprintf(text, sizeof text, "wsp: host %d raises shift_wr with no serial shift expected (cycle %lu)",
+               node, at);
+      report(text);
+    } else {
+      const ExpectedScan& expected = host.queue.front();
+      if (wsi != ((expected.scan_in & 1) != 0)) {
+        snprintf(text, sizeof text, "wsp: host %d pattern %u serial shift %d: wsi %d, expected %u (cycle %lu)",
+                 node, expected.pattern, expected.index, wsi, expected.scan_in & 1, at);
+        report(text);
+      }
+      if (wso != ((expected.out & 1) != 0)) {
+        snprintf(text, sizeof text, "wsp: wrapper %d shows wso %d at pattern %u serial shift %d, model %u (cycle %lu)",
+                 node, wso, expected.pattern, expected.index, expected.out & 1, at);
+        report(text);
+      }
+      if (host.window_gap >= 0) {
+        if (cycle < host.window_start + host.window_gap + 1) {
+          snprintf(text, sizeof text, "wsp: host %d shifts %lu cycles after its capture window opened, gap G = %d",
+                   node, static_cast<unsigned long>(cycle - host.window_start), host.window_gap);
+          report(text);
+        }
+        host.window_gap = -1;
+      }
+      note_activity(node, cycle, "shifts on the WSP");
+      host.queue.pop_front();
+      ++serial_shifts_seen_;
+      host.serial_cycle = cycle;
+      ++shifts_seen_;
+      ++scan_bits_seen_;
+      if (shifts_seen_ == 1) first_shift_cycle_ = cycle;
+      last_shift_cycle_ = cycle;
+    }
+  } else if (wsi != host.last_wsi && !update_wr && !capture_wr) {
+    snprintf(text, sizeof text, "wsp: host %d wsi changed without a shift (cycle %lu)", node, at);
+    report(text);
+  }
+  host.last_wsi = wsi;
+
+  // The pin-side WBR follows the WSP: serial shifts, the update and the capture (which
+  // func_pins completes with this edge's functional values)
+  if (is_wrapped(node)) {
+    WrapperState& mirror = pin_wrappers_[node];
+    mirror.wir = host.pin_opcode;
+    const int opcode = mirror.decoded();
+    if (shift_wr && wir_serial(opcode)) {
+      for (int i = 0; i + 1 < WRAP_CELLS; ++i) mirror.shift[i] = mirror.shift[i + 1];
+      mirror.shift[WRAP_CELLS - 1] = wsi;
+    }
+    if (update_wr && wir_test(opcode)) mirror.update = mirror.shift;
+    if (capture_wr && wir_test(opcode)) host.boundary_capture = cycle;
+  }
+
+  // Update alone in the cycle before the window's first capture
+  if (update_wr) {
+    const bool expected = !host.queue.empty() && host.queue.front().capture &&
+                          wir_test(host.queue.front().instruction) && !host.window_open;
+    if (!expected) {
+      snprintf(text, sizeof text, "wsp: host %d raises update_wr outside a test window (cycle %lu)", node, at);
+      report(text);
+    }
+    host.update_seen = true;
+    host.update_cycle = cycle;
+    ++updates_seen_;
+  }
+  if (capture_wr) {
+    const bool expected = host.update_seen && host.update_cycle + 1 == cycle;
+    if (!expected) {
+      snprintf(text, sizeof text, "wsp: host %d raises capture_wr not right after update_wr (cycle %lu)", node, at);
+      report(text);
+    }
+    host.update_seen = false;
+  }
+}
+
+// A WPP shift at the pins moves the pin-side WBR chains under a parallel instruction;
+// returns their part of scan_out before the edge
+uint32_t ScanBench::mirror_shift(int node, uint32_t scan_in, uint32_t ce) {
+  WrapperState& mirror = pin_wrappers_[node];
+  mirror.wir = hosts_[node].pin_opcode;
+  if (!wir_parallel(mirror.decoded())) return 0;
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  uint32_t out = 0;
+  for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+    const auto [first, count] = wbr_chain_cells(c);
+    const int channel = internal + c;
+    out |= static_cast<uint32_t>(mirror.shift[first]) << channel;
+    if (!((ce >> channel) & 1)) continue;
+    for (int i = first; i + 1 < first + count; ++i) mirror.shift[i] = mirror.shift[i + 1];
+    mirror.shift[first + count - 1] = (scan_in >> channel) & 1;
+  }
+  return out;
+}
+
+uint32_t ScanBench::core_pins(int node, uint32_t core_si, bool core_shift, bool core_capture,
+                              uint32_t core_ce, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  CoreModel& core = pin_cores_[node];
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  const uint32_t internal_mask = width_mask(internal);
+  host.core_cycle = cycle;
+  host.core_state_before = core.core_state(internal);
+  host.core_scan_before = core.scan_out();
+  host.core_ce_pending = 0;
+  if (core_shift)
+    core.shift(core_si & internal_mask, core_ce & internal_mask);
+  else if (core_capture) {
+    core.capture(core_ce & internal_mask);
+    host.core_ce_pending = core_ce & internal_mask;
+  }
+  return core.scan_out() & internal_mask;
+}
+
+uint32_t ScanBench::core_io(int node, uint32_t core_in, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  CoreModel& core = pin_cores_[node];
+  const int internal = channels_ - WRAP_WBR_CHAINS;
+  host.core_in_seen = core_in;
+  if (host.core_cycle == cycle && host.core_ce_pending) {
+    // Complete the capture of core_pins in this cycle with the inputs sampled before the
+    // edge, where the wrapper holds them
+    const int in_force = host.wir_end == cycle && wir_loads_seen_ > 0 ? host.pin_opcode_before : host.pin_opcode;
+    if (wrapper_holds_inputs(wir_listed(in_force) ? in_force : WS_BYPASS))
+      core.xor_inputs(host.core_ce_pending, core_in, internal);
+    host.core_ce_pending = 0;
+  }
+  return core.core_state(internal);
+}
+
+void ScanBench::func_pins(int node, uint32_t func_in, uint32_t func_out, uint64_t cycle) {
+  HostState& host = hosts_[node];
+  char text[256];
+  if (!is_wrapped(node)) return;
+  if (host.boundary_capture == cycle && host.core_cycle == cycle) {
+    WrapperState& mirror = pin_wrappers_[node];
+    const uint32_t core_out = wrap_core_out(host.core_in_seen, host.core_state_before);
+    for (int i = 0; i < WRAP_INPUTS; ++i)
+      mirror.shift[i] = wir_extest(mirror.decoded()) ? (func_in >> i) & 1 : mirror.update[i];
+    for (int o = 0; o < WRAP_OUTPUTS; ++o) mirror.shift[WRAP_INPUTS + o] = (core_out >> o) & 1;
+  }
+  if (host.reported_func) return;
+  // A load's update acts at the edge that ends its last cycle
+  const int in_force = host.wir_end == cycle && wir_loads_seen_ > 0 ? host.pin_opcode_before : host.pin_opcode;
+  const int opcode = wir_listed(in_force) ? in_force : WS_BYPASS;
+  const uint32_t in_mask = width_mask(WRAP_INPUTS);
+  const uint32_t out_mask = width_mask(WRAP_OUTPUTS);
+  const uint32_t core_in = host.core_cycle == cycle ? host.core_in_seen : 0;
+  const bool have_core = host.core_cycle == cycle;
+  std::string problem;
+  switch (opcode) {
+    case WS_BYPASS:
+    case WS_PRELOAD:
+      if (have_core && (core_in & in_mask) != (func_in & in_mask)) problem = "core_in differs from func_in";
+      else if (have_core && (func_out & out_mask) != wrap_core_out(core_in, host.core_state_before))
+        problem = "func_out differs from the core's outputs";
+      break;
+    case WS_SAFE:
+      if ((func_out & out_mask) != WRAP_SAFE_OUTPUTS) problem = "func_out is not the safe value";
+      else if (have_core && (core_in & in_mask) != WRAP_SAFE_INPUTS) problem = "core_in is not the safe value";
+      break;
+    case WS_CLAMP:
+      // The model's U is valid while the model runs the same instruction
+      if (config_.node[node].instruction == WS_CLAMP && host.queue.empty()) {
+        const WrapperState& wrapper = model_wrappers_[node];
+        if ((func_out & out_mask) != wrapper.update_outputs()) problem = "func_out is not the clamped value";
+        else if (have_core && (core_in & in_mask) != wrapper.update_inputs()) problem = "core_in is not the clamped value";
+      }
+      break;
+    case WS_INTEST:
+    case WP_INTEST:
+      if ((func_out & out_mask) != WRAP_SAFE_OUTPUTS) problem = "func_out is not the safe value";
+      break;
+    default:
+      if (have_core && (core_in & in_mask) != WRAP_SAFE_INPUTS) problem = "core_in is not the safe value";
+      break;
+  }
+  if (!problem.empty()) {
+    snprintf(text, sizeof text, "wrap: node %d under %s: %s (func_in %02x func_out %02x core_in %02x, cycle %lu)",
+             node, wir_name(opcode), problem.c_str(), func_in, func_out, core_in,
+             static_cast<unsigned long>(cycle));
+    report(text);
+    host.reported_func = true;
+  }
+}
+
+// ---------------------------------------------------------------------------
 // Logic BIST
 // ---------------------------------------------------------------------------
 
@@ -929,6 +1660,7 @@ ScanBench::LbistVerdict ScanBench::accept_lbist(const std::vector<uint32_t>& pay
     if (!((parsed.map >> k) & 1)) continue;
     if (k >= num_nodes_) reason = "the map names a host beyond the node count";
     else if (!config_.node[k].active) reason = "the map names an inactive host";
+    else if (wir_serial(config_.node[k].instruction)) reason = "the map names a host under a serial instruction";
   }
   if (run_active_) {
     verdict.refused = true;
@@ -1031,7 +1763,44 @@ uint32_t ScanBench::lbist_signature(int node, const NodeConfig& node_config, int
                                     uint32_t seed, uint32_t misr_mask) const {
   CoreModel core = model_cores_[node];
   core.set_unknown_channel(-1, 0);
-  return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask);
+  if (!is_wrapped(node)) return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask);
+  LbistWrap wrap = lbist_wrap(node, node_config.instruction);
+  return lbist_run_core(core, node_config, channels_, patterns, seed, misr_mask, nullptr, &wrap);
+}
+
+// Every armed host's run; the hosts do not act on each other, since a wrapped core takes
+// its inputs into a capture only while its wrapper holds them
+std::vector<uint32_t> ScanBench::lbist_signatures(std::vector<LbistRecord> records, int patterns,
+                                                  const NetConfig* net_config) const {
+  const NetConfig& config = net_config ? *net_config : config_;
+  std::sort(records.begin(), records.end(),
+            [](const LbistRecord& a, const LbistRecord& b) { return a.host < b.host; });
+  std::vector<uint32_t> signatures;
+  for (const LbistRecord& record : records)
+    signatures.push_back(
+        lbist_signature(record.host, config.node.at(record.host), patterns, record.seed, record.misr_mask));
+  return signatures;
+}
+
+// Inputs a wrapped core takes into a capture of a run: those its wrapper holds, none on
+// its functional connections
+uint32_t ScanBench::run_core_in(int node, int opcode) const {
+  WrapperState wrapper = model_wrappers_[node];
+  wrapper.wir = opcode;
+  return wrapper_holds_inputs(wrapper.decoded()) ? wrapper.core_in(0) : 0;
+}
+
+// The wrapper of a run, with the inputs it holds
+LbistWrap ScanBench::lbist_wrap(int node, int opcode) const {
+  LbistWrap wrap;
+  wrap.wrapped = true;
+  wrap.instruction = wir_listed(opcode) ? opcode : WS_BYPASS;
+  wrap.internal_chains = channels_ - WRAP_WBR_CHAINS;
+  WrapperState wrapper = model_wrappers_[node];
+  wrapper.wir = wrap.instruction;
+  wrap.core_in = wrapper_holds_inputs(wrapper.decoded()) ? wrapper.core_in(0) : 0;
+  wrap.wbr = wrapper.shift;
+  return wrap;
 }
 
 // One cycle of a started run at one host. Returns false when the host has stopped at an
@@ -1044,6 +1813,10 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
   CoreModel& model = model_cores_[node];
   const LbistSequence::Kind want = sequence.kind();
   char text[256];
+  const bool wrapped = is_wrapped(node);
+  const int internal = wrapped ? channels_ - WRAP_WBR_CHAINS : channels_;
+  const uint32_t internal_mask = width_mask(internal);
+  const uint32_t pin_before = wrapped && host.core_cycle == cycle ? host.core_scan_before : pin.scan_out();
 
   // The first shift fixes the start of every armed host, one cycle per node
   if (sequence.cycle() == 0) {
@@ -1097,10 +1870,10 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
                  static_cast<unsigned long>(cycle));
         report(text);
       }
-      if (pin.scan_out() != model.scan_out()) {
+      if ((pin_before & internal_mask) != (model.scan_out() & internal_mask)) {
         snprintf(text, sizeof text,
                  "lbist: core %d shows scan_out %08x in run cycle %lu, model %08x", node,
-                 pin.scan_out(), at, model.scan_out());
+                 pin_before & internal_mask, at, model.scan_out() & internal_mask);
         report(text);
       }
       break;
@@ -1129,15 +1902,39 @@ bool ScanBench::run_cycle(int node, uint32_t scan_in, bool shift, bool capture, 
 
   // The pin-side core follows the pins, the model's core the run, and the MISR takes what
   // the pin-side core shows
-  const uint32_t sample = pin.scan_out();
-  if (shift)
-    pin.shift(scan_in, ce);
-  else if (capture)
-    pin.capture(ce);
-  if (want == LbistSequence::SHIFT)
-    model.shift(want_in, want_ce);
-  else if (want == LbistSequence::CAPTURE)
-    model.capture(want_ce);
+  uint32_t sample = pin_before;
+  if (!wrapped) {
+    if (shift)
+      pin.shift(scan_in, ce);
+    else if (capture)
+      pin.capture(ce);
+    if (want == LbistSequence::SHIFT)
+      model.shift(want_in, want_ce);
+    else if (want == LbistSequence::CAPTURE)
+      model.capture(want_ce);
+  } else {
+    // The WBR chains' part of the scan-out comes from the pin-side WBR, and the model's
+    // WBR follows the run
+    const int opcode = config_.node[node].instruction;
+    WrapperState& wrapper = model_wrappers_[node];
+    sample &= internal_mask;
+    if (shift) sample |= mirror_shift(node, scan_in, ce);
+    if (wir_parallel(opcode) && want == LbistSequence::SHIFT) {
+      for (int c = 0; c < WRAP_WBR_CHAINS; ++c) {
+        const auto [first, count] = wbr_chain_cells(c);
+        const int channel = internal + c;
+        if (!((want_ce >> channel) & 1)) continue;
+        for (int i = first; i + 1 < first + count; ++i) wrapper.shift[i] = wrapper.shift[i + 1];
+        wrapper.shift[first + count - 1] = (want_in >> channel) & 1;
+      }
+    }
+    if (opcode != WP_EXTEST) {
+      if (want == LbistSequence::SHIFT)
+        model.shift(want_in & internal_mask, want_ce & internal_mask);
+      else if (want == LbistSequence::CAPTURE)
+        model.capture(want_ce & internal_mask, run_core_in(node, opcode), internal);
+    }
+  }
   if (shift) {
     host.last_scan_in = scan_in;
     run_.last_shift[node] = cycle;

@@ -16,8 +16,10 @@ module cpn_scan_net
     output logic                              net_drained,
     output logic                              net_lbist_run,
     output logic                              lbist_refuse,
+    output logic                              config_refuse,
     input  logic                              sticky_clear,
     output logic           [   MAX_NODES-1:0] sticky_fail,
+    output logic           [   MAX_NODES-1:0] wrapper_error,
     input  cpn_dest_e                         log_route,
     output logic                              log_valid,
     input  logic                              log_ready,
@@ -29,21 +31,28 @@ module cpn_scan_net
     output logic                              scan_shift      [CFG.num_nodes],
     output logic                              scan_capture    [CFG.num_nodes],
     output logic           [MAX_CHANNELS-1:0] scan_ce         [CFG.num_nodes],
-    input  logic           [MAX_CHANNELS-1:0] scan_out        [CFG.num_nodes]
+    input  logic           [MAX_CHANNELS-1:0] scan_out        [CFG.num_nodes],
+    output logic                              wsi             [CFG.num_nodes],
+    input  logic                              wso             [CFG.num_nodes],
+    output logic                              select_wir      [CFG.num_nodes],
+    output logic                              shift_wr        [CFG.num_nodes],
+    output logic                              capture_wr      [CFG.num_nodes],
+    output logic                              update_wr       [CFG.num_nodes]
 );
 
   localparam int unsigned N = CFG.num_nodes;
 
-  cpn_net_bus_t                       chain            [N+1];
-  cpn_node_cfg_t                      node_cfg         [  N];
-  logic                               cfg_disagree     [  N];
-  cpn_log_req_t                       log_req          [  N];
-  logic          [   WORD_W-1:0]      log_word         [  N];
-  logic          [          1:0][4:0] log_count        [  N];
+  cpn_net_bus_t                       chain              [N+1];
+  cpn_node_cfg_t                      node_cfg           [  N];
+  logic                               cfg_disagree       [  N];
+  cpn_log_req_t                       log_req            [  N];
+  logic          [   WORD_W-1:0]      log_word           [  N];
+  logic          [          1:0][4:0] log_count          [  N];
   logic          [PATTERN_W-1:0]      logs_done;
   logic                               clear_q;
   logic          [        N-1:0]      host_fail;
-  logic                               host_busy        [  N];
+  logic          [        N-1:0]      host_wrapper_error;
+  logic                               host_busy          [  N];
   logic                               busy_any;
   logic                               lbist_reading;
   logic                               lbist_done_valid;
@@ -68,6 +77,7 @@ module cpn_scan_net
       .lbist_reading (lbist_reading),
       .net_lbist_run (net_lbist_run),
       .lbist_refuse  (lbist_refuse),
+      .config_refuse (config_refuse),
       .done_valid    (lbist_done_valid),
       .done_ready    (lbist_done_ready),
       .done_map      (lbist_done_map)
@@ -104,25 +114,33 @@ module cpn_scan_net
         .CFG  (CFG),
         .INDEX(k)
     ) u_host (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .bus         (chain[k+1]),
-        .cfg         (node_cfg[k]),
-        .sticky_clear(clear_q),
-        .sticky_fail (host_fail[k]),
-        .scan_in     (scan_in[k]),
-        .scan_shift  (scan_shift[k]),
-        .scan_capture(scan_capture[k]),
-        .scan_ce     (scan_ce[k]),
-        .scan_out    (scan_out[k]),
-        .log_req     (log_req[k]),
-        .log_word    (log_word[k]),
-        .log_count   (log_count[k]),
-        .lbist_busy  (host_busy[k])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .bus          (chain[k+1]),
+        .cfg          (node_cfg[k]),
+        .sticky_clear (clear_q),
+        .sticky_fail  (host_fail[k]),
+        .scan_in      (scan_in[k]),
+        .scan_shift   (scan_shift[k]),
+        .scan_capture (scan_capture[k]),
+        .scan_ce      (scan_ce[k]),
+        .scan_out     (scan_out[k]),
+        .wsi          (wsi[k]),
+        .wso          (wso[k]),
+        .select_wir   (select_wir[k]),
+        .shift_wr     (shift_wr[k]),
+        .capture_wr   (capture_wr[k]),
+        .update_wr    (update_wr[k]),
+        .wrapper_error(host_wrapper_error[k]),
+        .log_req      (log_req[k]),
+        .log_word     (log_word[k]),
+        .log_count    (log_count[k]),
+        .lbist_busy   (host_busy[k])
     );
   end
 
-  assign sticky_fail = MAX_NODES'(host_fail);
+  assign sticky_fail   = MAX_NODES'(host_fail);
+  assign wrapper_error = MAX_NODES'(host_wrapper_error);
 
   cpn_resp_merger #(
       .CFG(CFG)
