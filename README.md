@@ -89,10 +89,12 @@ unrun check and known weakness.
   [Test plan](doc/test_plan.rst) of 227 cover points,
   [Coverage](doc/coverage.rst), [Formal proofs](doc/formal.rst) and mutants.
 
-This is release 1.3. Release 1.1 built every feature of the requirements
-and the first item of their later work, logic BIST, release 1.2 added the
-second, test compression, and release 1.3 adds the third, IEEE 1500 core
-wrappers, in both builds. The known issues hold no data
+This is release 1.2 with the third item of the later work, IEEE 1500 core
+wrappers, added in both builds towards release 1.3. Release 1.1 built every
+feature of the requirements and logic BIST, and release 1.2 added test
+compression. Release 1.3 is not yet declared, because the whole CI run of
+this tree has not been measured alone on 2 cores and its CPU time misses its
+target (Known issues). The known issues hold no data
 corruption and no hang, and `make pnr` passes. The figures below are those
 of release 1.2, except where a row says otherwise.
 
@@ -145,26 +147,24 @@ found with `git log -L` where the text stands more than once.
 
 ### Run time
 
-| Stage | Commit `ba01141`, 8 cores, wall / CPU | This tree, 8 cores, wall / CPU | This tree, 2 cores, wall / CPU |
-|---|---|---|---|
-| `make lint` | 23 s / 23 s | 15 s / 27 s | 13 s / 24 s |
-| `make elab` | 2 s / 2 s | 2 s / 2 s | 1 s / 2 s |
-| `make test` | 8.9 / 66.8 min | 7.9 / 59.9 min | 28.1 / 55.7 min |
-| `make coverage` | 99 s / 4.6 min | 75 s / 3.8 min | 102 s / 3.1 min |
-| `make formal` | 66 s / 8.4 min | 64 s / 8.2 min | 3.6 / 7.0 min |
-| `make mutants` | 3.7 / 21.1 min | 2.6 / 17.4 min | 7.2 / 14.2 min |
-| whole `.ci/run` | 15.7 / 101.3 min | 13.2 / 89.7 min | 40.9 / 80.5 min |
+| Stage | Commit `f9939c2` (release 1.2 code), 8 cores, wall / CPU | This tree, 8 cores, wall / CPU |
+|---|---|---|
+| `make lint` | 12 s / 23 s | 9 s / 21 s |
+| `make elab` | 2 s / 2 s | 2 s / 2 s |
+| `make test` | 8.1 / 59.8 min (1,093 cases) | 9.0 / 68.7 min (1,319 cases) |
+| `make coverage` | 73 s / 3.4 min | 81 s / 3.9 min |
+| `make formal` | 84 s / 8.0 min (45 tasks) | 75 s / 9.6 min (57 tasks) |
+| `make mutants` | 3.2 / 14.5 min (52 rows) | 3.1 / 21.6 min (58 rows) |
+| whole `.ci/run` | 14.2 / 86.2 min | 14.9 / 104.2 min |
 
 Each column is one run of `.ci/run` from a clean clone with an empty `HOME`
-and compiler cache (`HOME=$(mktemp -d) CI=true bash .ci/run`), on one 8-core
-machine, one run after the other with nothing else running. The first is
-commit `ba01141` (1,093 test cases, 45 proof tasks, 52 mutant rows), the
-second commit `6b7c23d`, with the same cases, tasks and rows, and the third
-the same commit under `taskset -c 0,1`. CPU time is user plus system time,
-and a whole run includes the package check. On 2 cores the test, formal and
-mutant stages kept both cores busy (1.98, 1.94 and 1.98 CPU seconds per
-second) and coverage 1.84. The 2-core run of commit `6e1f595` on a slower
-machine took 99.2 minutes. The known issues say what CI misses.
+and compiler cache (`HOME=$(mktemp -d) CI=true bash .ci/run`) on one 8-core
+machine in one session, commit `f9939c2` first while other work only read
+files, then this tree's commit `ba97e13` alone. CPU time is user plus system
+time. This tree was not run on 2 cores, and its CPU time is 18.0 minutes
+above the run before, where the target is at most 10 (Known issues). The
+runs of earlier releases, 40.9 minutes on 2 cores for commit `6b7c23d`
+among them, are in the history of this file.
 
 ## Measured results
 
