@@ -183,13 +183,14 @@ among them, are in the history of this file.
 | Rank of the decompressor state after the warm-up, each d, and of the phase shifter | 32 (specification) | 32 for d = 1, 2, 4 and 8, and 32 | `make test` (`test-compress-model`, `compress_care_bits`) |
 | Chain bits delivered per test-port bit, compressed pattern, 8 hosts of 32 channels, L = 200 | none | 13.70 at d = 1, 3.91 at d = 8 | `make test` (`measure_compress_ratio`, configuration 2) |
 | Stream efficiency of a mixed pattern, 63 uncompressed hosts of 500-bit chains and one compressed at d = 1 | none, at most 94.0% by the specification | 93.7% | `make test` (`measure_compress_mixed`, configuration 3) |
+| EXTEST between wrapped cores linked downstream and upstream, first and last node among them | every interconnect fault found, fault-free run passing (design review W1) | a stuck-at and a wired-AND bridge each found under WS_EXTEST and WP_EXTEST at 4 and 64 nodes in both builds, with the failing shifts that the model predicts (for example 3 and 5 serial, 1 and 2 parallel at 64 nodes, ground), and no failing shift after the first pattern of a fault-free run | `make test` (`wrap_w1_extest`, configurations 0, 3, 8 and 10) |
 | Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +629.4 ps by the layout estimate and +230.4 ps with ideal clocks, 171,987 cells; flight +641.4 ps and +250.6 ps, 177,986 cells | `make synth` (commit `c2fac43`) |
 | Reduced tops, largest units and the core wrapper laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all six pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +8.0 ps (ground and engine, BC), every routed netlist proved equal to its RTL | `make pnr` (commits `c2fac43` and `980b211`, Layout below) |
 | Core wrapper at 256 inputs, 256 outputs, 8 internal chains and 4 WBR chains, 320 MHz | none | 5,510 cells, 682.1 um2, setup +540.7 ps and hold +11.9 ps at their worst corners | `make pnr` (commit `980b211`) |
-| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,398 of 4,403) and 99.0% of branches (2,091 of 2,113) in total by lcov (ground top 97.9% and 95.5%, flight top 98.9% and 97.5% over their own RTL), 82 lines excluded and none of them reached | `make coverage` (8-core CI run of `6b7c23d`) |
-| Cover points of the test plan hit | every point | 188 of 188 | `make coverage` (8-core CI run of `6b7c23d`) |
-| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 45 tasks pass: 18 unbounded proofs (among them the host's decompressor inputs), 4 bounded (scan delivery 36 cycles, quiet bus 24, merger order 37, decompressor inputs through root and node 38), their covers and the M17 equivalence, in 64 s on 8 cores and 489 CPU s | `make formal` (8-core CI run of `6b7c23d`) |
-| Mutants killed or waived | 30 or more, at most two waived | 51 of the 52 rows that run killed, among them the test compression rows M49 to M53 (scan host testbench) and M06 (one-node scan network, case `lbist`), and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `6b7c23d`) |
+| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,606 of 4,611) and 99.0% of branches (2,161 of 2,183) in total by lcov, 87 lines excluded and none of them reached | `make coverage` (8-core CI run of `ba97e13`) |
+| Cover points of the test plan hit | every point | 227 of 227 | `make coverage` (8-core CI run of `ba97e13`) |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 57 tasks pass, among them the core wrapper's voted WIR, WS_BYPASS paths and update rule and the host's wrapper serial port (unbounded), the WSP of two hosts (bmc 40 cycles) and the root's wrapper rules (bmc 16 cycles), in 75 s on 8 cores | `make formal` (8-core CI run of `ba97e13`) |
+| Mutants killed or waived | 30 or more, at most two waived | 57 of the 58 rows that run killed, among them M54 to M59 on the core wrapper's lines (wrapper unit testbench, scan host and scan network testbenches), and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `ba97e13`) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
 out. In the run of commit `6e1f595`, by the layout estimate the latest paths run from the egress port's
