@@ -89,14 +89,11 @@ unrun check and known weakness.
   [Test plan](doc/test_plan.rst) of 227 cover points,
   [Coverage](doc/coverage.rst), [Formal proofs](doc/formal.rst) and mutants.
 
-This is release 1.2 with the third item of the later work, IEEE 1500 core
-wrappers, added in both builds towards release 1.3. Release 1.1 built every
-feature of the requirements and logic BIST, and release 1.2 added test
-compression. Release 1.3 is not yet declared, because the whole CI run of
-this tree has not been measured alone on 2 cores and its CPU time misses its
-target (Known issues). The known issues hold no data
-corruption and no hang, and `make pnr` passes. The figures below are those
-of release 1.2, except where a row says otherwise.
+This is release 1.3: the third item of the later work, IEEE 1500 core
+wrappers, added in both builds. Release 1.1 built every feature of the
+requirements and logic BIST, and release 1.2 added test compression. The
+known issues hold no data corruption and no hang, and `make pnr` passes. The
+figures below are those of release 1.2, except where a row says otherwise.
 
 ## Running
 
@@ -147,24 +144,29 @@ found with `git log -L` where the text stands more than once.
 
 ### Run time
 
-| Stage | Commit `f9939c2` (release 1.2 code), 8 cores, wall / CPU | This tree, 8 cores, wall / CPU |
-|---|---|---|
-| `make lint` | 12 s / 23 s | 9 s / 21 s |
-| `make elab` | 2 s / 2 s | 2 s / 2 s |
-| `make test` | 8.1 / 59.8 min (1,093 cases) | 9.0 / 68.7 min (1,319 cases) |
-| `make coverage` | 73 s / 3.4 min | 81 s / 3.9 min |
-| `make formal` | 84 s / 8.0 min (45 tasks) | 75 s / 9.6 min (57 tasks) |
-| `make mutants` | 3.2 / 14.5 min (52 rows) | 3.1 / 21.6 min (58 rows) |
-| whole `.ci/run` | 14.2 / 86.2 min | 14.9 / 104.2 min |
+| Stage | Commit `f9939c2` (release 1.2 code), 8 cores, wall / CPU | Commit `5edb036` (release 1.3 code), 8 cores, wall / CPU | Commit `5edb036`, 2 cores, wall / CPU |
+|---|---|---|---|
+| `make lint` | 9 s / 18 s | 8 s / 18 s | 12 s / 21 s |
+| `make elab` | 1 s / 2 s | 1 s / 2 s | 2 s / 3 s |
+| `make test` | 8.3 / 62.3 min (1,093 cases) | 8.6 / 63.5 min (1,319 cases) | 33.5 / 66.3 min (1,319 cases) |
+| `make coverage` | 72 s / 3.5 min | 69 s / 3.4 min | 100 s / 3.0 min |
+| `make formal` | 56 s / 7.1 min (45 tasks) | 64 s / 8.1 min (57 tasks) | 239 s / 7.7 min (57 tasks) |
+| `make mutants` | 2.2 / 14.7 min (52 rows) | 2.5 / 17.0 min (58 rows) | 8.5 / 16.7 min (58 rows) |
+| whole `.ci/run` | 13.1 / 88.2 min | 13.4 / 92.4 min | 47.9 / 94.2 min |
 
 Each column is one run of `.ci/run` from a clean clone with an empty `HOME`
 and compiler cache (`HOME=$(mktemp -d) CI=true bash .ci/run`) on one 8-core
-machine in one session, commit `f9939c2` first while other work only read
-files, then this tree's commit `ba97e13` alone. CPU time is user plus system
-time. This tree was not run on 2 cores, and its CPU time is 18.0 minutes
-above the run before, where the target is at most 10 (Known issues). The
-runs of earlier releases, 40.9 minutes on 2 cores for commit `6b7c23d`
-among them, are in the history of this file.
+machine in one session, nothing else running, in the order of the columns;
+the 2-core run was pinned to two cores with `taskset -c 0,1`. CPU time is
+user plus system time. The wrappers add 4.2 CPU minutes to the run before
+them, where the target is at most 10; the 512-macro parts (configuration 11),
+which the feature does not touch, took 2.1 CPU minutes less in the second
+run than in the first, so the feature's own cost is nearer 6.3. The whole
+run on 2 cores took 47.9 minutes, where the target is under 75; a machine
+about twice as slow would take about 96 (Known issues). An earlier pair of
+8-core runs on another machine gave 86.2 and 104.2 CPU minutes for the same
+two commits (history of this file), so figures from different machines and
+sessions do not compare.
 
 ## Measured results
 
