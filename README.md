@@ -156,7 +156,7 @@ found with `git log -L` where the text stands more than once.
 
 Each column is one run of `.ci/run` from a clean clone with an empty `HOME`
 and compiler cache (`HOME=$(mktemp -d) CI=true bash .ci/run`) on one 8-core
-machine in one session, nothing else running, in the order of the columns;
+machine, nothing else running, one after another, in the order of the columns;
 the 2-core run was pinned to two cores with `taskset -c 0,1`. CPU time is
 user plus system time. The wrappers add 4.2 CPU minutes to the run before
 them, where the target is at most 10; the 512-macro parts (configuration 11),
@@ -165,8 +165,8 @@ run than in the first, so the feature's own cost is nearer 6.3. The whole
 run on 2 cores took 47.9 minutes, where the target is under 75; a machine
 about twice as slow would take about 96 (Known issues). An earlier pair of
 8-core runs on another machine gave 86.2 and 104.2 CPU minutes for the same
-two commits (history of this file), so figures from different machines and
-sessions do not compare.
+two commits (history of this file), so figures from different machines do
+not compare.
 
 ## Measured results
 
