@@ -56,8 +56,17 @@ A macro geometry (``cpn_geom_t``) has a depth of 64 to 16,384 words (a power
 of two), a width of 8 to 144 bits, a column mux of 4, 8 or 16, 1 to 4 spare
 columns, 0 to 2 spare rows and a mirror flag. Macros are grouped 32 to an MBIST
 engine, so there are ``ceil(num_macros / 32)`` engines. ``CPN_CFG_DEFAULT``
-has four nodes, B = 32, eight channels, a log depth of 8 and four macros of
-four geometries.
+has four nodes, B = 32, eight channels, a log depth of 8 and four macros, in
+which macro m has geometry m:
+
+======== ======== ====== ========== ============= ========== ======
+Geometry Depth    Width  Column mux Spare columns Spare rows Mirror
+======== ======== ====== ========== ============= ========== ======
+0        64       8      4          1             0          no
+1        1,024    39     8          2             1          yes
+2        16,384   144    16         4             2          yes
+3        256      72     4          4             2          no
+======== ======== ====== ========== ============= ========== ======
 
 Clocks and resets
 -----------------
