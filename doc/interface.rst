@@ -2527,10 +2527,11 @@ cycles, the loader therefore never slows the load as long as each response
 arrives within 30 cycles of the cycle in which its request was taken. A slower
 OTP only makes the load longer.
 
-``otp_req_valid`` is low while the reset is in effect and in the first cycle
-after it ends, and the first request is offered in the second cycle. The OTP
-must drop the requests that are outstanding when ``rst_n`` is asserted, so
-that no response arrives after the release for a request made before it.
+``otp_req_valid`` is low while ``rst_n`` is low and up to the third rising
+edge of ``clk`` after its release, and the first request is offered in the
+cycle that ends at the fourth. The OTP must drop the requests that are
+outstanding when ``rst_n`` is asserted, so that no response arrives after the
+release for a request made before it.
 
 Image format
 ~~~~~~~~~~~~
