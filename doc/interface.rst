@@ -2197,11 +2197,24 @@ the addresses past its own depth.
 The data of every cell comes from the background and polarity of the
 operation:
 
-    ``cpn_bg_bit(bg, polarity, r[0], cpn_phys_col(k, c, X, mirror)[0])``,
+    ``cpn_bg_bit(bg, polarity, r[0], col[0])``, with
+    ``col = cpn_phys_col(k, c, X, mirror)``,
 
 where, in raw mode, r is the raw row, c the column select and k the raw IO
 (spares included). In repaired mode r is the logical row and k the logical IO
 (below W), so the repaired memory shows the same pattern as a fault-free one.
+``cpn_bg_bit`` gives the value below for the background ``bg``
+(``cpn_bg_e``), inverted when ``polarity`` is set.
+
+=== ============= ===================
+bg  Background    Value
+=== ============= ===================
+0   Solid         0
+1   Checkerboard  ``r[0] xor col[0]``
+2   Row stripe    ``r[0]``
+3   Column stripe ``col[0]``
+=== ============= ===================
+
 A write stores this data. A read compares the returned data (raw in raw mode,
 after substitution in repaired mode) with it.
 
