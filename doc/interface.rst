@@ -1673,8 +1673,9 @@ w_k = 1, and L_k is the length of the wrapper's WBR. In every shift cycle the
 host drives ``shift_wr`` high and ``wsi`` with the scan-in bit, in place of
 ``scan_shift`` and ``scan_in[k][0]``, and it samples ``wso`` at the edge that
 ends the cycle as the scan-out of channel 0. The compare, the failure log and
-the sticky fail are as for a parallel host. ``scan_shift[k]`` and
-``scan_in[k]`` stay low in the shift cycles, and ``scan_ce[k]`` is zero there.
+the sticky fail are as for a parallel host. ``scan_in[k]`` is loaded with
+zero in each shift cycle and holds it between shifts, ``scan_shift[k]`` stays
+low, and ``scan_ce[k]`` is zero in the shift cycles.
 
 Capture window under a test instruction
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
