@@ -519,13 +519,17 @@ build, the packet with the failing header is discarded up to its last word
 TLAST). A mailbox packet of a single word is treated the same way.
 
 The words discarded are counted per source, saturating at 0xFFFF. When a
-header of that source passes, ERROR HEADER carrying the count is sent to the
-source ahead of the verdict of the packet it belongs to, and the count
-restarts from zero. ``ERR_HEADER`` counts each run of discarded words once,
-at its first failing check. Setting ``PORT_CTRL.ABORT`` ends a hunt or a
-discard of the port, and no ERROR is sent for the port words discarded before
-it, even where a discard had already reached its last word. Their count
-restarts from zero, and the run stays counted in ``ERR_HEADER``.
+header of that source passes, the count is kept with its packet and restarts
+from zero. ERROR HEADER carrying the count is sent to the source when that
+packet reaches the verdict stage, so it follows the verdicts of the packets
+ahead of that packet and precedes the packet's own verdict. ``ERR_HEADER``
+counts each run of discarded words once, at its first failing check. A run
+lasts until a header of that source passes, so failing packets in a row from
+the mailbox or the flight port count once. Setting ``PORT_CTRL.ABORT`` ends a
+run of the port as well, whether a hunt or a discard, and no ERROR is sent for
+the port words discarded before it, even where a discard had already reached
+its last word. Their count restarts from zero, and the run stays counted in
+``ERR_HEADER``.
 
 Packets dropped at the header
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -606,16 +610,17 @@ Link protocol model
 The sequence, commit and resend rules are checked by a Murphi model that
 ``make model`` runs in about two minutes. One source sends three packets with
 a window of two. The wire can corrupt a body (an RS or CRC failure) or a
-header (the framer hunts, and ERROR HEADER is sent at the verdict ahead of the
-packet that resynchronized it). Up to two packets sit between the header check
-and the verdict. The verdict compares the sequence number with the committed
-expected number, and the packet buffer commits or rolls back. The dispatcher
-applies or refuses each committed packet. Responses of the verdict (ERROR)
-and of the dispatcher (ACK, ERROR REFUSED) can overtake each other, and any
-response can be lost. The model checks that every packet is applied or
-refused exactly once and in order, that the host never counts a packet as
-accepted before the framer has accepted it, that the host can explain every
-response it gets, and that no state is a deadlock.
+header (the framer hunts, and ERROR HEADER is sent at the verdict stage, ahead
+of the verdict of the packet that resynchronized it, as in Header failures).
+Up to two packets sit between the header check and the verdict. The verdict
+compares the sequence number with the committed expected number, and the
+packet buffer commits or rolls back. The dispatcher applies or refuses each
+committed packet. Responses of the verdict (ERROR) and of the dispatcher (ACK,
+ERROR REFUSED) can overtake each other, and any response can be lost. The
+model checks that every packet is applied or refused exactly once and in
+order, that the host never counts a packet as accepted before the framer has
+accepted it, that the host can explain every response it gets, and that no
+state is a deadlock.
 
 The model fixes these host rules, which a host must follow:
 
@@ -816,14 +821,14 @@ Code   Cause     Meaning
 When a packet has more than one fault, the cause is the first in this order:
 HEADER, LENGTH, TYPE, RS_OFF, ABORTED, FRAMING, RS, CRC, SEQ.
 
-The expected sequence number is the one of the packet's source when the
-ERROR is formed. For HEADER it is the port's (or the mailbox's) expected
-number when the later good header passes. For a dropped packet it is taken at
-its verdict, and the number
-is the one the sender must resend from. For REFUSED it is taken when the
-packet is refused, and it can be ahead of the packet's own number plus one,
-because packets behind it may already have been accepted. For ABORTED it is
-taken when the ERROR is sent, after ``PORT_CTRL.ABORT`` is cleared.
+The expected sequence number is the one of the packet's source when the ERROR
+is formed. For HEADER it is the expected number of the port (or the mailbox)
+after the verdicts of the packets ahead of the one whose header passed (Header
+failures). For a dropped packet it is taken at its verdict, and the number is
+the one the sender must resend from. For REFUSED it is taken when the packet
+is refused, and it can be ahead of the packet's own number plus one, because
+packets behind it may already have been accepted. For ABORTED it is taken when
+the ERROR is sent, after ``PORT_CTRL.ABORT`` is cleared.
 
 STATUS
 ~~~~~~
