@@ -505,7 +505,10 @@ Packets from the two sources are taken at packet boundaries, and their order
 with respect to each other is free. When both offer a packet, they are served
 in turn. A port packet that has started holds the framer until its last word,
 so a port sender that stops in the middle of a packet also holds the mailbox
-(see Port abort under Registers, TAP and mailbox).
+(see Port abort under Registers, TAP and mailbox). On the ground port a
+header word 0, or a hunt after a header failure, holds the framer as well,
+until a header passes and its packet ends, or until ``PORT_CTRL.ABORT`` is
+set.
 
 Header failures
 ~~~~~~~~~~~~~~~
