@@ -339,8 +339,9 @@ Traffic that meets a reset is handled as follows:
   it ends at the fifth. An ``MBX_OUT_DATA`` read finds the mailbox empty at
   that point and ends with ``pslverr``.
 
-An access whose setup phase is the first cycle after the release also ends
-at the fifth rising edge after the release.
+An access whose setup phase is the first, second or third cycle after the
+release (the cycle that ends at the first, second or third rising edge after
+it) also ends at the fifth rising edge after the release.
 
 Packets
 -------
