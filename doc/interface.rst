@@ -56,8 +56,17 @@ A macro geometry (``cpn_geom_t``) has a depth of 64 to 16,384 words (a power
 of two), a width of 8 to 144 bits, a column mux of 4, 8 or 16, 1 to 4 spare
 columns, 0 to 2 spare rows and a mirror flag. Macros are grouped 32 to an MBIST
 engine, so there are ``ceil(num_macros / 32)`` engines. ``CPN_CFG_DEFAULT``
-has four nodes, B = 32, eight channels, a log depth of 8 and four macros of
-four geometries.
+has four nodes, B = 32, eight channels, a log depth of 8 and four macros, in
+which macro m has geometry m:
+
+======== ======== ====== ========== ============= ========== ======
+Geometry Depth    Width  Column mux Spare columns Spare rows Mirror
+======== ======== ====== ========== ============= ========== ======
+0        64       8      4          1             0          no
+1        1,024    39     8          2             1          yes
+2        16,384   144    16         4             2          yes
+3        256      72     4          4             2          no
+======== ======== ====== ========== ============= ========== ======
 
 Clocks and resets
 -----------------
@@ -330,8 +339,9 @@ Traffic that meets a reset is handled as follows:
   it ends at the fifth. An ``MBX_OUT_DATA`` read finds the mailbox empty at
   that point and ends with ``pslverr``.
 
-An access whose setup phase is the first cycle after the release also ends
-at the fifth rising edge after the release.
+An access whose setup phase is the first, second or third cycle after the
+release (the cycle that ends at the first, second or third rising edge after
+it) also ends at the fifth rising edge after the release.
 
 Packets
 -------
@@ -496,7 +506,10 @@ Packets from the two sources are taken at packet boundaries, and their order
 with respect to each other is free. When both offer a packet, they are served
 in turn. A port packet that has started holds the framer until its last word,
 so a port sender that stops in the middle of a packet also holds the mailbox
-(see Port abort under Registers, TAP and mailbox).
+(see Port abort under Registers, TAP and mailbox). On the ground port a
+header word 0, or a hunt after a header failure, holds the framer as well,
+until a header passes and its packet ends, or until ``PORT_CTRL.ABORT`` is
+set.
 
 Header failures
 ~~~~~~~~~~~~~~~
@@ -510,13 +523,17 @@ build, the packet with the failing header is discarded up to its last word
 TLAST). A mailbox packet of a single word is treated the same way.
 
 The words discarded are counted per source, saturating at 0xFFFF. When a
-header of that source passes, ERROR HEADER carrying the count is sent to the
-source ahead of the verdict of the packet it belongs to, and the count
-restarts from zero. ``ERR_HEADER`` counts each run of discarded words once,
-at its first failing check. Setting ``PORT_CTRL.ABORT`` ends a hunt or a
-discard of the port, and no ERROR is sent for the port words discarded before
-it, even where a discard had already reached its last word. Their count
-restarts from zero, and the run stays counted in ``ERR_HEADER``.
+header of that source passes, the count is kept with its packet and restarts
+from zero. ERROR HEADER carrying the count is sent to the source when that
+packet reaches the verdict stage, so it follows the verdicts of the packets
+ahead of that packet and precedes the packet's own verdict. ``ERR_HEADER``
+counts each run of discarded words once, at its first failing check. A run
+lasts until a header of that source passes, so failing packets in a row from
+the mailbox or the flight port count once. Setting ``PORT_CTRL.ABORT`` ends a
+run of the port as well, whether a hunt or a discard, and no ERROR is sent for
+the port words discarded before it, even where a discard had already reached
+its last word. Their count restarts from zero, and the run stays counted in
+``ERR_HEADER``.
 
 Packets dropped at the header
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -597,16 +614,17 @@ Link protocol model
 The sequence, commit and resend rules are checked by a Murphi model that
 ``make model`` runs in about two minutes. One source sends three packets with
 a window of two. The wire can corrupt a body (an RS or CRC failure) or a
-header (the framer hunts, and ERROR HEADER is sent at the verdict ahead of the
-packet that resynchronized it). Up to two packets sit between the header check
-and the verdict. The verdict compares the sequence number with the committed
-expected number, and the packet buffer commits or rolls back. The dispatcher
-applies or refuses each committed packet. Responses of the verdict (ERROR)
-and of the dispatcher (ACK, ERROR REFUSED) can overtake each other, and any
-response can be lost. The model checks that every packet is applied or
-refused exactly once and in order, that the host never counts a packet as
-accepted before the framer has accepted it, that the host can explain every
-response it gets, and that no state is a deadlock.
+header (the framer hunts, and ERROR HEADER is sent at the verdict stage, ahead
+of the verdict of the packet that resynchronized it, as in Header failures).
+Up to two packets sit between the header check and the verdict. The verdict
+compares the sequence number with the committed expected number, and the
+packet buffer commits or rolls back. The dispatcher applies or refuses each
+committed packet. Responses of the verdict (ERROR) and of the dispatcher (ACK,
+ERROR REFUSED) can overtake each other, and any response can be lost. The
+model checks that every packet is applied or refused exactly once and in
+order, that the host never counts a packet as accepted before the framer has
+accepted it, that the host can explain every response it gets, and that no
+state is a deadlock.
 
 The model fixes these host rules, which a host must follow:
 
@@ -807,14 +825,14 @@ Code   Cause     Meaning
 When a packet has more than one fault, the cause is the first in this order:
 HEADER, LENGTH, TYPE, RS_OFF, ABORTED, FRAMING, RS, CRC, SEQ.
 
-The expected sequence number is the one of the packet's source when the
-ERROR is formed. For HEADER it is the port's (or the mailbox's) expected
-number when the later good header passes. For a dropped packet it is taken at
-its verdict, and the number
-is the one the sender must resend from. For REFUSED it is taken when the
-packet is refused, and it can be ahead of the packet's own number plus one,
-because packets behind it may already have been accepted. For ABORTED it is
-taken when the ERROR is sent, after ``PORT_CTRL.ABORT`` is cleared.
+The expected sequence number is the one of the packet's source when the ERROR
+is formed. For HEADER it is the expected number of the port (or the mailbox)
+after the verdicts of the packets ahead of the one whose header passed (Header
+failures). For a dropped packet it is taken at its verdict, and the number is
+the one the sender must resend from. For REFUSED it is taken when the packet
+is refused, and it can be ahead of the packet's own number plus one, because
+packets behind it may already have been accepted. For ABORTED it is taken when
+the ERROR is sent, after ``PORT_CTRL.ABORT`` is cleared.
 
 STATUS
 ~~~~~~
@@ -1664,8 +1682,9 @@ w_k = 1, and L_k is the length of the wrapper's WBR. In every shift cycle the
 host drives ``shift_wr`` high and ``wsi`` with the scan-in bit, in place of
 ``scan_shift`` and ``scan_in[k][0]``, and it samples ``wso`` at the edge that
 ends the cycle as the scan-out of channel 0. The compare, the failure log and
-the sticky fail are as for a parallel host. ``scan_shift[k]`` and
-``scan_in[k]`` stay low in the shift cycles, and ``scan_ce[k]`` is zero there.
+the sticky fail are as for a parallel host. ``scan_in[k]`` is loaded with
+zero in each shift cycle and holds it between shifts, ``scan_shift[k]`` stays
+low, and ``scan_ce[k]`` is zero in the shift cycles.
 
 Capture window under a test instruction
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2188,11 +2207,24 @@ the addresses past its own depth.
 The data of every cell comes from the background and polarity of the
 operation:
 
-    ``cpn_bg_bit(bg, polarity, r[0], cpn_phys_col(k, c, X, mirror)[0])``,
+    ``cpn_bg_bit(bg, polarity, r[0], col[0])``, with
+    ``col = cpn_phys_col(k, c, X, mirror)``,
 
 where, in raw mode, r is the raw row, c the column select and k the raw IO
 (spares included). In repaired mode r is the logical row and k the logical IO
 (below W), so the repaired memory shows the same pattern as a fault-free one.
+``cpn_bg_bit`` gives the value below for the background ``bg``
+(``cpn_bg_e``), inverted when ``polarity`` is set.
+
+=== ============= ===================
+bg  Background    Value
+=== ============= ===================
+0   Solid         0
+1   Checkerboard  ``r[0] xor col[0]``
+2   Row stripe    ``r[0]``
+3   Column stripe ``col[0]``
+=== ============= ===================
+
 A write stores this data. A read compares the returned data (raw in raw mode,
 after substitution in repaired mode) with it.
 
@@ -2518,10 +2550,11 @@ cycles, the loader therefore never slows the load as long as each response
 arrives within 30 cycles of the cycle in which its request was taken. A slower
 OTP only makes the load longer.
 
-``otp_req_valid`` is low while the reset is in effect and in the first cycle
-after it ends, and the first request is offered in the second cycle. The OTP
-must drop the requests that are outstanding when ``rst_n`` is asserted, so
-that no response arrives after the release for a request made before it.
+``otp_req_valid`` is low while ``rst_n`` is low and up to the third rising
+edge of ``clk`` after its release, and the first request is offered in the
+cycle that ends at the fourth. The OTP must drop the requests that are
+outstanding when ``rst_n`` is asserted, so that no response arrives after the
+release for a request made before it.
 
 Image format
 ~~~~~~~~~~~~
