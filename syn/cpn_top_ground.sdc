@@ -39,22 +39,36 @@ set_input_delay -clock tck -min 500 [get_ports trst_n]
 set_false_path -from [get_ports {rst_n trst_n}]
 
 # Fabric ports
-set fabric_inputs [get_ports {tp_in_data* tp_in_valid tp_out_ready otp_req_ready otp_rsp_* scan_out* func_req* raw_rdata* ecc_event*}]
-set fabric_outputs [get_ports {tp_in_ready tp_out_data* tp_out_valid otp_req_valid otp_req_addr* scan_in* scan_shift* scan_capture* scan_ce* func_rdata* bist_active* raw_req* repair_word* repair_ready irq_*}]
+set fabric_inputs [get_ports {tp_in_data* tp_in_valid tp_out_ready otp_req_ready otp_rsp_* func_req* raw_rdata* ecc_event*}]
+set fabric_outputs [get_ports {tp_in_ready tp_out_data* tp_out_valid otp_req_valid otp_req_addr* func_rdata* bist_active* raw_req* repair_word* repair_ready irq_*}]
 set_input_delay -clock clk_io -max 1000 $fabric_inputs
 set_input_delay -clock clk_io -min 50 $fabric_inputs
 set_output_delay -clock clk_io -max 1000 $fabric_outputs
 set_output_delay -clock clk_io -min 50 $fabric_outputs
 
-# Wrapper serial ports, with the delays of the scan ports. wrstn is the
-# synchronized fabric reset, which the wrappers' registers must see released
-# within the cycle as the hosts' own registers do, so it is timed as well.
-set wsp_inputs [get_ports {wso*}]
-set wsp_outputs [get_ports {wsi* wrstn* select_wir* shift_wr* capture_wr* update_wr*}]
-set_input_delay -clock clk_io -max 1000 $wsp_inputs
-set_input_delay -clock clk_io -min 50 $wsp_inputs
-set_output_delay -clock clk_io -max 1000 $wsp_outputs
-set_output_delay -clock clk_io -min 50 $wsp_outputs
+# Scan and wrapper serial ports. Each host drives a core wrapper
+# (syn/cpn_wrapper.sdc), and a path from a host register through the wrapper
+# into its core, or back, must fit one cycle. Of the 3,065 ps that the setup
+# uncertainty leaves, the top keeps 900 ps between the clock edge and its
+# port, the wires of the chip 300 ps, and the wrapper and its core the
+# 1,865 ps behind the wrapper's input delay of 1,200 ps. The way back is
+# split alike. For hold, every one of these nets changes no earlier than
+# 200 ps after the edge at either end, which the wrapper's inputs assume.
+# syn/check_sdc_budget.py adds these budgets up.
+set scan_outputs [get_ports {scan_in* scan_shift* scan_capture* scan_ce* wsi* select_wir* shift_wr* capture_wr* update_wr*}]
+set scan_inputs [get_ports {scan_out* wso*}]
+set_output_delay -clock clk_io -max 2165 $scan_outputs
+set_output_delay -clock clk_io -min -180 $scan_outputs
+set_input_delay -clock clk_io -max 2165 $scan_inputs
+set_input_delay -clock clk_io -min 200 $scan_inputs
+
+# wrstn is the synchronized fabric reset, which the wrappers' registers must
+# see released within the cycle as the hosts' own registers do. It reaches
+# the ports through the reset tree of the whole fabric, so the top keeps
+# 1,565 ps of the cycle for it, the wires 300 ps, and the wrapper 1,200 ps
+# to its registers.
+set_output_delay -clock clk_io -max 1500 [get_ports wrstn*]
+set_output_delay -clock clk_io -min -180 [get_ports wrstn*]
 
 # TAP ports; TDO changes on the falling edge of TCK
 set_input_delay -clock tck -max 8000 [get_ports {tms tdi}]

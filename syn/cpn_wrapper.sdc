@@ -17,9 +17,11 @@ set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 # without a register. Each side of the wrapper keeps 1,200 ps: the
 # neighbouring core's logic, its wrapper and the interconnect before
 # func_in, the core's logic behind core_in, and the host's registers and
-# the wires of the top before the WPP and the WSP. That leaves 665 ps of the
+# the wires of the chip before the WPP and the WSP. That leaves 665 ps of the
 # cycle to a path through the wrapper, and 1,865 ps from a wrapper register
-# to an output.
+# to an output. The tops' scan and WSP ports take the other side of the same
+# split (900 ps in the top and 300 ps of wires), which
+# syn/check_sdc_budget.py adds up.
 #
 # Every input comes from a register of the host, the core or a neighbouring
 # core on the same clock tree as the wrapper, so it changes no earlier than
@@ -34,10 +36,15 @@ set_input_delay -clock clk_io -min 200 $data_inputs
 set_output_delay -clock clk_io -max 1200 [all_outputs]
 set_output_delay -clock clk_io -min 50 [all_outputs]
 
-# wrstn is the host's synchronized reset net. It asserts asynchronously and
-# is released by the synchronizer of the top, which the wrapper does not
-# hold, so its port path is not timed.
-set_false_path -from [get_ports wrstn]
+# The host's registers sample wso and wp_so, and the tops assume that they
+# change no earlier than 200 ps after the edge, as the wrapper's inputs do
+set_output_delay -clock clk_io -min -180 [get_ports {wso wp_so*}]
+
+# wrstn is the host's synchronized reset net. It asserts asynchronously, and
+# its release comes from the synchronizer of the top through the fabric's
+# reset tree, which keeps 1,565 ps of the cycle and the wires 300 ps. The
+# release is timed here against the 1,200 ps that are left.
+set_input_delay -clock clk_io -max 1865 [get_ports wrstn]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs]
