@@ -235,6 +235,8 @@ class Sdc:
         return found, plain
 
     def run(self, words):
+        if not words:
+            self.fail("empty command")
         name, arguments = words[0], words[1:]
         handler = getattr(self, "command_" + name, None)
         if handler is not None:
@@ -250,7 +252,7 @@ class Sdc:
         return self.variables[arguments[0]]
 
     def command_get_ports(self, arguments):
-        found, plain = self.options(arguments, set(), set())
+        _, plain = self.options(arguments, set(), set())
         if len(plain) != 1:
             self.fail("get_ports takes one list of patterns")
         names = set()
@@ -373,7 +375,8 @@ class Sdc:
     def budget(self, port, bound):
         """Return the delay of a port with its clock period and uncertainties."""
         if (port, bound) in self.false_paths:
-            raise SdcError(f"{self.path}: the {bound}imum delay of {port} is not timed, because of {self.false_paths[(port, bound)]}")
+            raise SdcError(f"{self.path}: the {bound}imum delay of {port} is not timed, "
+                           f"because of {self.false_paths[(port, bound)]}")
         if (port, bound) not in self.delays:
             kind = "input" if self.ports[port] == "input" else "output"
             raise SdcError(f"{self.path}: {port} has no {bound}imum {kind} delay")
