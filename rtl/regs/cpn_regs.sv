@@ -517,7 +517,10 @@ module cpn_regs
 
   logic [WORD_W-1:0] read_data;
   logic              known;
+  logic              err_offset;
   logic              access_error;
+
+  assign err_offset = offset > REG_ERR_BASE && offset <= REG_ERR_BASE + offset_t'(LAST_CAUSE);
 
   always_comb begin
     read_data = '0;
@@ -588,7 +591,7 @@ module cpn_regs
       REG_ECC_EVENTS: read_data = ecc_events;
       REG_ECC_LOST: read_data = ecc_lost;
       default: begin
-        if (offset > REG_ERR_BASE && offset <= REG_ERR_BASE + offset_t'(LAST_CAUSE)) begin
+        if (err_offset) begin
           read_data[COUNT_W-1:0] = err_count[4'(offset-REG_ERR_BASE)];
         end else begin
           known = 1'b0;
@@ -597,17 +600,19 @@ module cpn_regs
     endcase
   end
 
-  // Read-only offsets refuse writes
-  logic read_only;
+  // Name the offsets that take writes, so that a register missing here
+  // refuses writes rather than taking them without an error
+  logic writable;
 
-  assign read_only = offset inside {REG_ID, REG_STATUS, REG_STICKY_LO, REG_STICKY_HI, REG_SEQ,
-      REG_MBIST_BUSY, REG_REPAIR_FLAGS, REG_REPAIR_LO, REG_REPAIR_HI, REG_MBX_IN_STATUS,
-      REG_MBX_OUT_DATA, REG_SCRUB_STATUS};
+  assign writable = err_offset || offset inside {REG_CTRL, REG_SCRUB_INTERVAL, REG_SOFT_THRESHOLD,
+      REG_PORT_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_REPAIR_SEL, REG_MBX_IN_DATA,
+      REG_MBX_IN_CTRL, REG_MBX_OUT_STATUS, REG_SCRUB_MISMATCH, REG_SOFT_STATUS, REG_SOFT_COUNTS,
+      REG_ECC_EVENTS, REG_ECC_LOST};
 
   // Flag refused accesses
   always_comb begin
     access_error = !known;
-    if (do_write && read_only) access_error = 1'b1;
+    if (do_write && !writable) access_error = 1'b1;
     if (do_write && offset == REG_CTRL && ctrl_bad) access_error = 1'b1;
     if (do_write && offset == REG_REPAIR_SEL && repair_busy) access_error = 1'b1;
     if (in_error) access_error = 1'b1;
