@@ -14,12 +14,14 @@ module cpn_mbist
     input  cpn_pkt_beat_t                    pkt,
     input  logic                             repair_ready,
     input  cpn_dest_e                        result_route,
-    output cpn_bist_op_t                     bist_op     [M],
-    output logic                             bist_sel    [M],
-    output logic                             bist_raw    [M],
-    output logic                             bist_clear  [M],
-    input  cpn_bist_fail_t                   bist_fail   [M],
-    input  logic                             bist_sticky [M],
+    input  logic           [      SEQ_W-1:0] expected_port,
+    input  logic           [      SEQ_W-1:0] expected_mailbox,
+    output cpn_bist_op_t                     bist_op         [M],
+    output logic                             bist_sel        [M],
+    output logic                             bist_raw        [M],
+    output logic                             bist_clear      [M],
+    input  cpn_bist_fail_t                   bist_fail       [M],
+    input  logic                             bist_sticky     [M],
     output logic                             rb_valid,
     input  logic                             rb_ready,
     output cpn_rb_req_t                      rb_req,
@@ -57,6 +59,7 @@ module cpn_mbist
   logic                                   length_ok;
   logic                                   head_length_ok;
   cpn_pkt_desc_t                          desc;
+  cpn_pkt_desc_t                          end_desc;
   logic              [         LEN_W-1:0] word_index;
   logic              [         LOCAL-1:0] macro_mask;
   logic              [             E-1:0] head_engines;
@@ -122,6 +125,7 @@ module cpn_mbist
   // Decide whether the head word may enter
   assign head = cpn_mbist_head_t'(pkt.data);
   assign head_length_ok = cpn_mbist_length_ok(pkt);
+  assign end_desc = (parse_state == P_HEAD) ? pkt.desc : desc;
 
   always_comb begin
     all_idle = 1'b1;
@@ -180,7 +184,7 @@ module cpn_mbist
         // A good packet always ends in the body, since it has at least two words
         if (pkt.eop) begin
           ack <= '0;
-          ack.desc <= (parse_state == P_HEAD) ? pkt.desc : desc;
+          ack.desc <= end_desc;
           if (parse_state == P_BODY && length_ok) begin
             if (command.load) begin
               march_length <= (ELEM_INDEX_W + 1)'(command.elements_minus1) + 1'b1;
@@ -192,8 +196,9 @@ module cpn_mbist
             start_cmd.macro_mask <= (word_index == LEN_W'(1)) ? pkt.data : macro_mask;
             ack_pending <= desc.ack_req;
           end else begin
-            ack.error   <= 1'b1;
-            ack.cause   <= CAUSE_REFUSED;
+            ack.error <= 1'b1;
+            ack.cause <= CAUSE_REFUSED;
+            ack.count_written <= (end_desc.src == SRC_MAILBOX) ? expected_mailbox : expected_port;
             ack_pending <= 1'b1;
           end
         end

@@ -608,6 +608,8 @@ module cpn_core
       .pkt(mbist_pkt),
       .repair_ready(repair_ready),
       .result_route(ctrl_route),
+      .expected_port(expected_port),
+      .expected_mailbox(expected_mailbox),
       .bist_op(bist_op),
       .bist_sel(bist_sel),
       .bist_raw(bist_raw),

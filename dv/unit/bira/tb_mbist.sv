@@ -63,6 +63,8 @@ module tb_mbist
   logic                                 pkt_ready;
   cpn_pkt_beat_t                        pkt;
   logic                                 repair_ready;
+  logic             [        SEQ_W-1:0] expected_port;
+  logic             [        SEQ_W-1:0] expected_mailbox;
   cpn_bist_op_t                         bist_op             [M];
   logic                                 bist_sel            [M];
   logic                                 bist_raw            [M];
@@ -114,6 +116,8 @@ module tb_mbist
       .pkt(pkt),
       .repair_ready(repair_ready),
       .result_route(DEST_PORT),
+      .expected_port(expected_port),
+      .expected_mailbox(expected_mailbox),
       .bist_op(bist_op),
       .bist_sel(bist_sel),
       .bist_raw(bist_raw),
@@ -214,12 +218,12 @@ module tb_mbist
 
   // Send one MBIST packet, word by word
   task automatic send(input logic [WORD_W-1:0] words[$], input logic ack_req, input int seq,
-                      output int waited);
+                      output int waited, input cpn_src_e src = SRC_PORT);
     waited = 0;
     for (int i = 0; i < words.size(); i++) begin
       pkt_valid <= 1'b1;
       pkt.desc.ptype <= PKT_MBIST;
-      pkt.desc.src <= SRC_PORT;
+      pkt.desc.src <= src;
       pkt.desc.ack_req <= ack_req;
       pkt.desc.length <= LEN_W'(words.size());
       pkt.desc.seq <= SEQ_W'(seq);
@@ -291,6 +295,8 @@ module tb_mbist
     pkt_valid = 1'b0;
     pkt = '0;
     repair_ready = 1'b0;
+    expected_port = '0;
+    expected_mailbox = '0;
     rst_n = 1'b0;
     for (int m = 0; m < M; m++) begin
       wrap_rb_valid[m] = 1'b0;
@@ -359,6 +365,27 @@ module tb_mbist
     check("mbist_refuses_wrong_length",
           acks.size() == 2 && acks[1].error && acks[1].cause == CAUSE_REFUSED && busy == '0,
           $sformatf("%0d acks", acks.size()));
+
+    // Refusals carry the expected number of their source at the last word
+    expected_port <= 16'h3A5C;
+    expected_mailbox <= 16'hC5A3;
+    fork
+      send(words, 1'b0, 2, waited);
+      begin
+        @(posedge clk);
+        expected_port <= 16'h3A5D;
+      end
+    join
+    send({32'h0}, 1'b0, 7, waited, SRC_MAILBOX);
+    repeat (5) @(posedge clk);
+    check("mbist_refusal_expected_numbers",
+          acks.size() == 4 && acks[2].error && acks[2].desc.src == SRC_PORT &&
+          acks[2].count_written == 16'h3A5D && acks[3].error && acks[3].desc.src == SRC_MAILBOX &&
+          acks[3].desc.seq == 7 && acks[3].count_written == 16'hC5A3,
+          $sformatf("%0d acks, expected numbers %04x and %04x", acks.size(),
+          (acks.size() > 2) ? acks[2].count_written : 16'h0,
+          (acks.size() > 3) ? acks[3].count_written : 16'h0));
+    while (acks.size() > 2) void'(acks.pop_back());
 
     // Serial run with analysis and apply, loading March C-
     words = {
