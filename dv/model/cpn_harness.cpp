@@ -30,6 +30,7 @@ struct TestAbort {};
 struct RegisteredTest {
   TestFn function = nullptr;
   bool wrapped = false;
+  bool power_up = false;
 };
 
 std::map<std::string, RegisteredTest>& registry() {
@@ -48,8 +49,8 @@ constexpr int RESET_QUIET_CYCLES = 2;
 
 }  // namespace
 
-TestRegistration::TestRegistration(const char* name, TestFn function, bool wrapped) {
-  registry()[name] = {function, wrapped};
+TestRegistration::TestRegistration(const char* name, TestFn function, bool wrapped, bool power_up) {
+  registry()[name] = {function, wrapped, power_up};
 }
 
 TestFn find_test(const std::string& name) {
@@ -60,6 +61,11 @@ TestFn find_test(const std::string& name) {
 bool test_wants_wrappers(const std::string& name) {
   auto it = registry().find(name);
   return it != registry().end() && it->second.wrapped;
+}
+
+bool test_power_up(const std::string& name) {
+  auto it = registry().find(name);
+  return it != registry().end() && it->second.power_up;
 }
 
 Harness& harness() {
@@ -151,8 +157,10 @@ void Harness::yield() { swapcontext(&coroutine_->test_context, &coroutine_->main
 void Harness::run_test_body() {
   try {
     // Take the DUT out of reset and the TAP to Run-Test/Idle
+    const int low_cycles = test_power_up(test_name_) ? 1 + static_cast<int>(random(8)) : 8;
+    if (low_cycles != 8) info("rst_n low for %d cycles from power-up", low_cycles);
     rst_n_ = false;
-    cycles(8);
+    cycles(low_cycles);
     rst_n_ = true;
     cycles(RESET_QUIET_CYCLES + 1);
     if (!cfg_.flight()) tap_->reset_to_idle();
@@ -740,6 +748,13 @@ Application Harness::apply(const Packet& packet) {
           ++outcome.skipped;
       }
       if (outcome.skipped) outcome.ack = true;
+      break;
+    }
+    case PKT_MBIST: {
+      // Refuse a payload whose length does not match its command
+      const uint32_t command = packet.payload.empty() ? 0 : packet.payload[0];
+      const size_t length = ((command >> 19) & 1) ? 3 + ((command >> 20) & 0xF) : 2;
+      if (packet.payload.size() != length) refuse(0);
       break;
     }
     default:

@@ -606,10 +606,11 @@ Harness& harness();
 // configuration's wrapped nodes; every other test sees every node bare.
 using TestFn = void (*)(Harness&);
 struct TestRegistration {
-  TestRegistration(const char* name, TestFn function, bool wrapped = false);
+  TestRegistration(const char* name, TestFn function, bool wrapped = false, bool power_up = false);
 };
 TestFn find_test(const std::string& name);
 bool test_wants_wrappers(const std::string& name);
+bool test_power_up(const std::string& name);
 
 #define CPN_TEST(name)                                                            \
   static void cpn_test_##name(::cpn::Harness& h);                                 \
@@ -619,6 +620,12 @@ bool test_wants_wrappers(const std::string& name);
 #define CPN_WRAP_TEST(name)                                                             \
   static void cpn_test_##name(::cpn::Harness& h);                                       \
   static ::cpn::TestRegistration cpn_test_registration_##name(#name, cpn_test_##name, true); \
+  static void cpn_test_##name(::cpn::Harness& h)
+
+// A power-up test starts with rst_n low for 1 to 8 cycles, drawn from the seed, instead of 8
+#define CPN_POWER_UP_TEST(name)                                                                \
+  static void cpn_test_##name(::cpn::Harness& h);                                              \
+  static ::cpn::TestRegistration cpn_test_registration_##name(#name, cpn_test_##name, false, true); \
   static void cpn_test_##name(::cpn::Harness& h)
 
 }  // namespace cpn

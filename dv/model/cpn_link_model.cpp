@@ -442,6 +442,16 @@ bool LinkModel::on_response(const RxPacket& packet) {
     } else {
       match = match && error.seq == want.seq && error.type == want.packet_type;
       if (want.check_expected) match = match && error.expected == want.expected;
+      // A refusal takes the expected number after its own packet was accepted
+      const uint32_t lowest = (want.seq + 1) & 0xFFFF;
+      if (want.cause == CAUSE_REFUSED &&
+          ((error.expected - lowest) & 0xFFFF) > ((expected_seq_ - lowest) & 0xFFFF)) {
+        snprintf(text, sizeof text,
+                 "link: ERROR REFUSED for %s seq %u carries expected number %u, model %u to %u",
+                 type_name(error.type), error.seq, error.expected, lowest, expected_seq_);
+        reporter_(text);
+        match = false;
+      }
       if (want.cause == CAUSE_REFUSED && want.busy >= 0 && error.busy != (want.busy == 1)) {
         snprintf(text, sizeof text, "link: ERROR REFUSED for %s seq %u has BUSY %d, model %d",
                  type_name(error.type), error.seq, error.busy, want.busy);
