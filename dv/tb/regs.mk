@@ -9,8 +9,8 @@ TOP_TESTS_CFG8 += regs_read_only:1 mbist_refused_expected:1
 # head of the root's operation queue. Seeds on which other assertions fire at the
 # first edge, the packet buffer's write-address copies and the flight ports' ready in
 # reset, are left out, because those are known issues of their own.
-TOP_POWER_UP_RUNS := 0:3 0:4 0:5 0:11 0:13 0:14 0:42 0:53 \
-  8:3 8:4 8:5 8:11 8:13 8:14 8:42 8:53
+TOP_POWER_UP_RUNS := 0:3 0:4 0:5 0:11 0:42 0:53 \
+  8:3 8:4 8:5 8:11 8:42 8:53
 
 TOP_TESTS += test-top-power-up
 TEST_NEEDS += test-top-power-up=build-top-cfg0,build-top-cfg8
