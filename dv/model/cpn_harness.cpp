@@ -158,7 +158,7 @@ void Harness::run_test_body() {
   try {
     // Take the DUT out of reset and the TAP to Run-Test/Idle
     const int low_cycles = test_power_up(test_name_) ? 1 + static_cast<int>(random(8)) : 8;
-    if (low_cycles != 8) info("rst_n low for %d cycles from power-up", low_cycles);
+    if (low_cycles != 8) info("rst_n low for %d cycle%s from power-up", low_cycles, low_cycles == 1 ? "" : "s");
     rst_n_ = false;
     cycles(low_cycles);
     rst_n_ = true;
