@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Scan and WSP port budgets of the tops and the core wrapper"""
+"""Port budgets of the scan, WSP and functional nets of the tops and core wrappers"""
 
 import argparse
 import fnmatch
@@ -37,6 +37,16 @@ THROUGH = {
 
 # Wrapper ports that face the core or the functional interconnect, not the host
 CORE_SIDE_PREFIXES = ("core_", "func_")
+
+# Functional path from a register of core A through its wrapper, the chip's
+# wires and the wrapper of core B into a register of core B
+FUNCTIONAL_OUT = ("core_out", "func_out")
+FUNCTIONAL_IN = ("func_in", "core_in")
+
+# Wires of the chip on every net between a top's port and a wrapper terminal,
+# and between the functional terminals of two wrappers: the most they may
+# take, and the least, which hold may count on
+WIRES = {"max": 300.0, "min": 0.0}
 
 # Commands that set nothing a port budget depends on
 IGNORED_COMMANDS = {
@@ -389,6 +399,92 @@ def ps(value):
     return f"{value:,.0f} ps"
 
 
+def add_up(name, route, parts, cycle):
+    """Add up the budgets of one path and return its problems."""
+    total = sum(amount for _, amount in parts)
+    spelled = " + ".join(f"{label} {ps(amount)}" for label, amount in parts)
+    if total > cycle:
+        return [f"{route}: {spelled} = {ps(total)}, over the {ps(cycle)} of one cycle by {ps(total - cycle)}"]
+    print(f"  {name}: {route}: {spelled} = {ps(total)}, {ps(cycle - total)} spare")
+    return []
+
+
+def compare_hold(name, route, driver, receiver, earliest, assumed):
+    """Compare the earliest change at the receiver with the one it assumes, across the wires."""
+    arrival = earliest + WIRES["min"]
+    if arrival < assumed:
+        return [f"{route}: the {driver} may change the net {ps(earliest)} after the edge, and with the wires "
+                f"{ps(arrival)}, the {receiver} assumes no change before {ps(assumed)}, a hold gap of "
+                f"{ps(assumed - arrival)}"]
+    print(f"  {name}: {route}: changes no earlier than {ps(earliest)}, {ps(arrival)} with the wires, "
+          f"{ps(assumed)} assumed")
+    return []
+
+
+def check_functional(wrapper):
+    """Add up the functional path between two wrappers of the same SDC; return (cases, failures)."""
+    name = "wrapper"
+    failures = 0
+    results = {}
+    try:
+        for terminal in FUNCTIONAL_OUT + FUNCTIONAL_IN:
+            if terminal not in wrapper.ports:
+                raise SdcError(f"{wrapper.path}: the wrapper has no terminal {terminal}")
+        budgets = {(terminal, bound): wrapper.budget(terminal, bound)
+                   for terminal in FUNCTIONAL_OUT + FUNCTIONAL_IN for bound in ("max", "min")}
+        periods = {budget[1] for budget in budgets.values()}
+        if len(periods) != 1:
+            raise SdcError(f"{wrapper.path}: the functional terminals are timed at different periods")
+    except SdcError as error:
+        for bound in ("max", "min"):
+            print(f"FAIL sdc_budget.{name}.func.{bound}: {error}")
+        return 2, 2
+    period = periods.pop()
+    setup = max(budget[2] for budget in budgets.values())
+    cycle = period - setup
+    core_out, func_out = FUNCTIONAL_OUT
+    func_in, core_in = FUNCTIONAL_IN
+
+    # Split the cycle into core A, wrapper A, wires, wrapper B and core B
+    core_a = budgets[(core_out, "max")][0]
+    wrapper_a_out = cycle - budgets[(func_out, "max")][0]
+    through_a = wrapper_a_out - core_a
+    wrapper_b_in = cycle - budgets[(func_in, "max")][0]
+    core_b = budgets[(core_in, "max")][0]
+    through_b = wrapper_b_in - core_b
+    wires = ("wires", WIRES["max"])
+    paths = [
+        (f"core A register -> {core_out} -> {func_out} -> {func_in} -> {core_in} -> core B register",
+         [("core A", core_a), ("wrapper A", through_a), wires, ("wrapper B", through_b), ("core B", core_b)]),
+        (f"wrapper A register -> {func_out} -> {func_in} -> {core_in} -> core B register",
+         [("wrapper A", wrapper_a_out), wires, ("wrapper B", through_b), ("core B", core_b)]),
+        (f"core A register -> {core_out} -> {func_out} -> {func_in} -> wrapper B register",
+         [("core A", core_a), ("wrapper A", through_a), wires, ("wrapper B", wrapper_b_in)]),
+        (f"wrapper A register -> {func_out} -> {func_in} -> wrapper B register",
+         [("wrapper A", wrapper_a_out), wires, ("wrapper B", wrapper_b_in)]),
+    ]
+    problems = []
+    for route, parts in paths:
+        problems.extend(add_up(name, route, parts, cycle))
+    results["max"] = problems
+
+    # Compare the earliest change of func_out with the one that func_in of the next wrapper assumes
+    hold, func_out_min = budgets[(func_out, "min")][3], budgets[(func_out, "min")][0]
+    earliest = hold - func_out_min
+    assumed = budgets[(func_in, "min")][0]
+    results["min"] = compare_hold(name, f"wrapper A {func_out} -> wrapper B {func_in}", "driving wrapper",
+                                  "receiving wrapper", earliest, assumed)
+    for bound in ("max", "min"):
+        label = f"sdc_budget.{name}.func.{bound}"
+        if results[bound]:
+            failures += 1
+            for problem in results[bound]:
+                print(f"FAIL {label}: {problem}")
+        else:
+            print(f"PASS {label}")
+    return 2, failures
+
+
 class Checker:
     def __init__(self, name, top, wrapper):
         self.name = name
@@ -433,13 +529,7 @@ class Checker:
             paths = []
             setup_problems.append(str(error))
         for route, parts in paths:
-            total = sum(amount for _, amount in parts)
-            spelled = " + ".join(f"{label} {ps(amount)}" for label, amount in parts)
-            if total > cycle:
-                setup_problems.append(f"{route}: {spelled} = {ps(total)}, over the {ps(cycle)} of one cycle "
-                                      f"by {ps(total - cycle)}")
-            else:
-                print(f"  {self.name}: {route}: {spelled} = {ps(total)}, {ps(cycle - total)} left for wires")
+            setup_problems.extend(add_up(self.name, route, parts, cycle))
         self.case(port, "max", setup_problems)
 
         # Compare the earliest change that the driving side guarantees with the one the receiving side assumes
@@ -449,41 +539,35 @@ class Checker:
         else:
             earliest, assumed = wrapper_hold - wrapper_min, top_min
             route, driver, receiver = f"{terminal} -> {port}", "wrapper", "top"
-        hold_problems = []
-        if earliest < assumed:
-            hold_problems.append(f"{route}: the {driver} may change the net {ps(earliest)} after the edge, the "
-                                 f"{receiver} assumes no change before {ps(assumed)}, a hold gap of "
-                                 f"{ps(assumed - earliest)}")
-        else:
-            print(f"  {self.name}: {route}: changes no earlier than {ps(earliest)}, {ps(assumed)} assumed")
-        self.case(port, "min", hold_problems)
+        self.case(port, "min", compare_hold(self.name, route, driver, receiver, earliest, assumed))
 
     def paths(self, port, terminal, top_cycle, host, wrapper_side):
         """Return each chip path through the port as a route and its budgets."""
         paths = []
+        wires = ("wires", WIRES["max"])
         if self.top.ports[port] == "output":
             paths.append((f"host register -> {port} -> {terminal} -> wrapper register",
-                          [("host", host), ("wrapper", wrapper_side)]))
+                          [("host", host), wires, ("wrapper", wrapper_side)]))
             for target in THROUGH.get(terminal, []):
                 target_delay = self.wrapper_delay(target, "max")
                 through = wrapper_side - target_delay
                 if target.startswith("core_"):
                     paths.append((f"host register -> {port} -> {terminal} -> {target} -> core register",
-                                  [("host", host), ("wrapper", through), ("core", target_delay)]))
+                                  [("host", host), wires, ("wrapper", through), ("core", target_delay)]))
                 else:
                     back_port = self.top_port_of(target)
                     back = top_cycle - self.top.budget(back_port, "max")[0]
                     paths.append((f"host register -> {port} -> {terminal} -> {target} -> {back_port} -> host register",
-                                  [("host", host), ("wrapper", through), ("host", back)]))
+                                  [("host", host), wires, ("wrapper", through), wires, ("host", back)]))
         else:
             paths.append((f"wrapper register -> {terminal} -> {port} -> host register",
-                          [("wrapper", wrapper_side), ("host", host)]))
+                          [("wrapper", wrapper_side), wires, ("host", host)]))
             for source, targets in THROUGH.items():
                 if terminal in targets and source.startswith("core_"):
                     source_delay = self.wrapper_delay(source, "max")
                     through = wrapper_side - source_delay
                     paths.append((f"core register -> {source} -> {terminal} -> {port} -> host register",
-                                  [("core", source_delay), ("wrapper", through), ("host", host)]))
+                                  [("core", source_delay), ("wrapper", through), wires, ("host", host)]))
         return paths
 
     def wrapper_delay(self, terminal, bound):
@@ -538,6 +622,8 @@ def main():
         wrapper_sdc, wrapper_rtl, wrapper_module = args.wrapper
         print(f"Reading {wrapper_sdc}")
         wrapper = Sdc(wrapper_sdc, read_ports(wrapper_rtl, wrapper_module))
+        print("Adding up the functional path from core A through two wrappers into core B")
+        cases, failures = check_functional(wrapper)
         for name, sdc, rtl, module in args.top:
             print(f"Reading {sdc}")
             checker = Checker(name, Sdc(sdc, read_ports(rtl, module)), wrapper)

@@ -1,4 +1,4 @@
-# Budgets of the scan and WSP nets between the tops and the core wrapper
+# Budgets of the scan, WSP and functional nets of the tops and the core wrappers
 
 UNIT_TESTS += test-sdc-budget
 
