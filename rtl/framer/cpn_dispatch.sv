@@ -109,6 +109,7 @@ module cpn_dispatch
   logic                            lbist_first_ok;
   logic                            owner_ok;
   logic                            owner_switch;
+  logic                            owner_pending;
   logic                            head_valid;
   cpn_src_e                        owner_applied;
   logic         [CONTROL_BITS-1:0] control_bits;
@@ -128,14 +129,20 @@ module cpn_dispatch
   assign owner_ok = in_beat.desc.src == owner_applied;
 
   // Apply a new network owner between packets, in a cycle that offers no
-  // beat, and end a pattern or a logic BIST run of the old owner
-  assign owner_switch = net_owner != owner_applied && !in_packet && !decided;
+  // beat, and end a pattern or a logic BIST run of the old owner. Keep a
+  // change seen inside a packet, because a later write can restore the level.
+  assign owner_switch = (owner_pending || net_owner != owner_applied) && !in_packet && !decided;
   assign head_valid = in_valid && !owner_switch;
   assign abort_pattern = owner_switch && (net_partial || net_lbist_run);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) owner_applied <= SRC_PORT;
-    else if (owner_switch) owner_applied <= net_owner;
+    if (!rst_n) begin
+      owner_applied <= SRC_PORT;
+      owner_pending <= 1'b0;
+    end else begin
+      if (owner_switch) owner_applied <= net_owner;
+      owner_pending <= (owner_pending || net_owner != owner_applied) && !owner_switch;
+    end
   end
 
   assign lbist_first_ok = lbist_head_ok(
@@ -357,6 +364,12 @@ module cpn_dispatch
 
   assert property (@(posedge clk) disable iff (!rst_n) abort_pattern |-> !net_valid)
   else $error("cpn_dispatch: pattern abort together with a network beat");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      net_owner != owner_applied && !owner_switch |=> owner_pending || owner_switch)
+  else $error("cpn_dispatch: owner change lost inside a packet");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owner_pending && in_valid && in_beat.sop && !decided |-> !in_ready)
+  else $error("cpn_dispatch: packet started before a kept owner change");
   assert property (@(posedge clk) disable iff (!rst_n) !(status_push && event_push))
   else $error("cpn_dispatch: two requests in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) (status_push || event_push) |-> slot_free)
