@@ -193,6 +193,48 @@ module net_owner
     end
   end
 
+  // Track the changes of owner. A change made inside a packet, or between
+  // packets with no head on offer, must take effect before the next head,
+  // while one made with a head waiting may fall on either side of it.
+  logic owner_moved;
+  logic owner_moved_firm;
+  logic head_new;
+  logic head_fresh;
+  logic head_fresh_q;
+  logic head_after_firm;
+  logic head_after_firm_q;
+  logic change_open;
+  logic change_open_q;
+  logic firm_open;
+  logic firm_open_q;
+  logic aborted_since;
+  logic aborted_since_q;
+
+  assign owner_moved = owner != owner_before;
+  assign owner_moved_firm = owner_moved && (in_open || !offered);
+  assign head_new = in_valid && in_beat.sop && !offered;
+  assign head_fresh = head_new || !owner_moved && head_fresh_q;
+  assign head_after_firm = head_new || !owner_moved_firm && head_after_firm_q;
+  assign change_open = owner_moved || change_open_q;
+  assign firm_open = owner_moved_firm || firm_open_q;
+  assign aborted_since = abort_pattern || !owner_moved_firm && aborted_since_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_fresh_q <= 1'b0;
+      head_after_firm_q <= 1'b0;
+      change_open_q <= 1'b0;
+      firm_open_q <= 1'b0;
+      aborted_since_q <= 1'b0;
+    end else begin
+      head_fresh_q <= head_fresh;
+      head_after_firm_q <= head_after_firm;
+      change_open_q <= change_open && !(in_take && in_beat.sop && head_fresh);
+      firm_open_q <= firm_open && !(in_take && in_beat.sop && head_after_firm);
+      aborted_since_q <= aborted_since;
+    end
+  end
+
   // The decision taken at the first beat of a scan packet
   logic to_net;
 
@@ -222,21 +264,34 @@ module net_owner
       // a packet goes whole to the network or not at all
       if (in_take && !in_beat.sop && scan_type) assert (net_valid == to_net);
       if (net_valid) assert (in_valid && scan_type);
+      // a packet offered after the last change is judged under the owner
+      // of the last write, and one from that owner is never refused for it
+      if (judged && head_fresh && net_valid) assert (in_beat.desc.src == owner);
+      if (judged && head_fresh && in_beat.desc.src == owner && !net_lbist_run && !run_seen &&
+          (in_beat.desc.ptype == PKT_STREAM ? net_any_active :
+           in_beat.desc.ptype == PKT_CONFIG && !net_partial))
+        assert (net_valid);
+      // every change, away and back included, ends a partly sent pattern or
+      // a run before a packet offered after it starts
+      if (in_take && in_beat.sop && head_after_firm && firm_open) begin
+        assert (!net_partial);
+        if (net_lbist_run) assert (aborted_since);
+      end
       // an abort is a one-cycle pulse between packets, in a cycle with no
-      // network word, only for a partly sent pattern or a logic BIST run of
-      // another owner
+      // network word, only for a partly sent pattern or a logic BIST run,
+      // and for a pattern only once after some change of owner
       if (abort_pattern) begin
         assert (!net_valid && !net_open && !in_open);
         assert ((net_partial || net_lbist_run) && net_sent);
-        // a run is aborted at every owner change, even back to its own source
-        if (!net_lbist_run) assert (owner != net_source && !abort_before);
+        if (!net_lbist_run) assert (change_open && !abort_before);
       end
     end
   end
 
   // Show an owner switch that aborts a pattern and the new owner's STREAM
-  // that follows, a refusal of the old owner, and a waiting packet judged
-  // under the old owner after the owner changed
+  // that follows, a refusal of the old owner, a waiting packet judged
+  // under the old owner after the owner changed, and a pattern aborted by a
+  // change away and back
   logic aborted;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,6 +307,7 @@ module net_owner
       cover (refused && in_beat.desc.src == SRC_PORT && in_beat.desc.ptype == PKT_CONFIG &&
              owner == SRC_MAILBOX && net_sent);
       cover (net_take && net_beat.sop && net_beat.desc.src != owner);
+      cover (abort_pattern && !net_lbist_run && owner == net_source);
     end
   end
 
