@@ -263,9 +263,11 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - as above
      - as above
    * - The network owner changes only between packets, STREAM, CONFIG and
-       LBIST of the other source are refused, a change in the middle of a
-       pattern gives one abort pulse, and a change during a logic BIST run
-       gives one for each change
+       LBIST of the other source are refused, and a packet offered after the
+       last change is judged under the last owner written. Every change
+       made inside a packet, away and back included, ends a partly sent
+       pattern or a logic BIST run with an abort pulse before the next
+       packet starts
      - ``net_owner``: ``cpn_dispatch``
      - any packets of both sources, network status as the specification's
        Network status section gives it
@@ -274,7 +276,8 @@ with ``sby`` alone, with their cover tasks in the same figure.
      - 1 s; cover 1 s
      - pass
      - ``dv/tb/bind/net_owner_props.sv``: ``owner_in_force``,
-       ``owner_between_packets``, ``owner_no_splice``, ``owner_abort_pulse``
+       ``owner_between_packets``, ``owner_no_splice``, ``owner_abort_pulse``,
+       and the kept-change assertions at the end of ``cpn_dispatch``
      - ``scan_owner_abort``, ``mbx_limits`` (configurations 0 and 8)
    * - Once a logic BIST run's start or abort marker has left the root, no
        data word leaves it until the run has ended. START never leaves while
@@ -813,10 +816,20 @@ The upset proofs let one copy of a voted register take any value at any
 edge (``abstract -state``). The root proof shows that the voted table and
 geometry follow only their writes. That the capture gap and the STREAM
 refusal are unaffected follows from their being read from the voted values,
-and is not proved, because a miter of two roots did not finish. The write of
-``CTRL.NET_OWNER`` in the register file is not part of the owner proof,
-which takes the dispatcher's side and assumes the network status changes
-only as the specification says.
+and is not proved, because a miter of two roots did not finish.
+
+The owner proof takes the owner as an input that can change in any cycle,
+so it covers every sequence of register writes, several inside one packet
+included. Its harness sorts each change by where it falls. A change made
+while a packet is in progress, or between packets with no packet on offer,
+must take effect before the next packet starts, so that packet must find
+no pattern partly sent, and during a logic BIST run an abort must have
+come after the change. A change made while a packet waits on offer may
+fall on either side of that packet, as the specification allows, and is
+checked only through the owner that later packets are judged under. The
+write of ``CTRL.NET_OWNER`` in the register file is not part of the owner
+proof, which takes the dispatcher's side and assumes the network status
+changes only as the specification says.
 
 The repair-bus proofs use stub wrappers that answer one cycle after a
 request, and ``repair_word`` proves that the wrapper does so. The merger
