@@ -290,8 +290,8 @@ module net_owner
 
   // Show an owner switch that aborts a pattern and the new owner's STREAM
   // that follows, a refusal of the old owner, a waiting packet judged
-  // under the old owner after the owner changed, and a pattern aborted by a
-  // change away and back
+  // under the old owner after the owner changed, a pattern aborted by a
+  // change away and back, and a packet started after a change during a run
   logic aborted;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -308,6 +308,7 @@ module net_owner
              owner == SRC_MAILBOX && net_sent);
       cover (net_take && net_beat.sop && net_beat.desc.src != owner);
       cover (abort_pattern && !net_lbist_run && owner == net_source);
+      cover (in_take && in_beat.sop && head_after_firm && firm_open && net_lbist_run);
     end
   end
 
