@@ -292,12 +292,6 @@ Weaknesses
        testbench checks. The Python reference of the decompressor and
        compactor is a second reading of the same specification, so a
        misreading shared by both would pass the cross-check.
-   * - Owner changes inside one packet in the harness
-     - The dispatcher takes a ``NET_OWNER`` change between packets, so two
-       register writes that change the owner and change it back while one
-       STREAM packet is being taken cancel in the design. The harness
-       aborts the pattern at each write, so tests wait for the packet
-       before they change the owner.
    * - Logic BIST records are not voted
      - The seed, MISR mask and expected signature that a host holds for a
        run are plain registers, as the specification's Logic BIST section
