@@ -325,7 +325,7 @@ CPN_TEST(owner_lbist_after_abort_in_packet) {
   LbistRequest request = lbist_request(h, 5, {0});
   const std::vector<uint32_t> signatures = model_signatures(h, request);
   h.send_lbist(request);
-  check_complete(h, h.wait_lbist_result(200000), request, signatures, "run after the abandoned pattern");
+  check_complete(h, h.wait_lbist_result(50000), request, signatures, "run after the abandoned pattern");
   scan.sync_cores();
   scan.add_patterns(3, 0.03, 0.0);
   scan.send_stream(0);
