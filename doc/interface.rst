@@ -1176,13 +1176,15 @@ bit 16 of its pattern word set.
 Pattern abort
 ~~~~~~~~~~~~~
 
-A change of ``NET_OWNER`` takes effect in the dispatcher between packets. If
-a pattern is partly sent at that moment (``net_partial`` high), or a logic
-BIST run is in progress (``net_lbist_run`` high), the dispatcher aborts it with a one-cycle pulse of ``abort_pattern``, in a cycle
-in which it offers the network no packet word. Without the abort, the new
-owner's first STREAM would be taken as the rest of the old owner's pattern,
-and every bit would land on the wrong shift. With it, the new owner's first
-STREAM starts a new pattern under the configuration in force.
+Every change of ``NET_OWNER``, including one that a later write reverses,
+takes effect in the dispatcher between packets. If a pattern is partly sent at
+that moment (``net_partial`` high), or a logic BIST run is in progress
+(``net_lbist_run`` high), the dispatcher aborts it with a one-cycle pulse of
+``abort_pattern``, in a cycle in which it offers the network no packet word.
+Without the abort, the new owner's first STREAM would be taken as the rest of
+the old owner's pattern, and every bit would land on the wrong shift. With it,
+the new owner's first STREAM starts a new pattern under the configuration in
+force.
 
 The root takes the abort at the rising edge that ends the pulse, and
 ``net_partial`` falls at that edge. An abort while ``net_partial`` and
@@ -3037,6 +3039,12 @@ outcome for such a packet, but never an old-owner outcome after a new-owner
 outcome. A pattern that the old owner has partly sent is abandoned as
 described in Pattern abort, so the new owner always starts a new pattern. A
 logic BIST run in progress ends as described in Abort under Logic BIST.
+
+Every write that changes ``NET_OWNER`` counts, even one that a later write
+reverses before its point is reached. Writes that fall inside one packet take
+effect one after another at the same point, in the order written. The first
+ends a pattern partly sent or a run in progress, and the packets after that
+point are judged under the owner of the last write.
 
 Error counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
