@@ -292,6 +292,13 @@ Weaknesses
        testbench checks. The Python reference of the decompressor and
        compactor is a second reading of the same specification, so a
        misreading shared by both would pass the cross-check.
+   * - Owner writes while a packet waits in the buffer
+     - The specification lets a packet that waits in the packet buffer while
+       a ``NET_OWNER`` write arrives fall on either side of the write. The
+       harness judges every packet whose last word came before the write was
+       answered under the old owner and cannot accept the other outcome, so
+       the owner tests write only while the network is idle or a packet is
+       being dispatched, and they check at the pins that no packet waits.
    * - Logic BIST records are not voted
      - The seed, MISR mask and expected signature that a host holds for a
        run are plain registers, as the specification's Logic BIST section
