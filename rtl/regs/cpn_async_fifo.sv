@@ -5,12 +5,18 @@ module cpn_async_fifo #(
     parameter int unsigned DEPTH = 4
 ) (
     input  logic wr_clk,
+    // The checks also read the resets in disable iff, which Verilator
+    // counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
     input  logic wr_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic wr_valid,
     output logic wr_ready,
     input  T     wr_data,
     input  logic rd_clk,
+    /* verilator lint_off SYNCASYNCNET */
     input  logic rd_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     output logic rd_valid,
     input  logic rd_ready,
     output T     rd_data,
@@ -20,6 +26,7 @@ module cpn_async_fifo #(
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = ADDR_W + 1;
+  localparam int unsigned POINTER_STAGES = 3;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -36,47 +43,43 @@ module cpn_async_fifo #(
     return result;
   endfunction
 
-  // Reset both sides together. Assertion reaches both pointer sets at once,
-  // and each side leaves reset on its own clock.
-  // The resets also feed the disable condition of the checks, which Verilator
-  // counts as a synchronous use
+  // Reset each side by its own reset only. The other side's reset reaches
+  // it through the clear handshake below, on its own clock.
   /* verilator lint_off SYNCASYNCNET */
-  logic fifo_rst_n;
   logic wr_side_rst_n;
   logic rd_side_rst_n;
   /* verilator lint_on SYNCASYNCNET */
-
-  assign fifo_rst_n = wr_rst_n & rd_rst_n;
+  logic wr_hold;
+  logic rd_hold;
 
   cpn_rst_sync u_wr_rst_sync (
       .clk(wr_clk),
-      .rst_n_in(fifo_rst_n),
+      .rst_n_in(wr_rst_n),
       .rst_n_out(wr_side_rst_n)
   );
 
   cpn_rst_sync u_rd_rst_sync (
       .clk(rd_clk),
-      .rst_n_in(fifo_rst_n),
+      .rst_n_in(rd_rst_n),
       .rst_n_out(rd_side_rst_n)
   );
 
-  // Mark each side live one edge after its reset ends, so that reset is
-  // never used as data
+  // Mark each side live once its reset and both handshakes are over, so
+  // that reset is never used as data
   logic wr_live;
   logic rd_live;
 
   always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
     if (!wr_side_rst_n) wr_live <= 1'b0;
+    else if (wr_hold) wr_live <= 1'b0;
     else wr_live <= 1'b1;
   end
 
   always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) rd_live <= 1'b0;
+    else if (rd_hold) rd_live <= 1'b0;
     else rd_live <= 1'b1;
   end
-
-  assign wr_in_reset = !wr_live;
-  assign rd_in_reset = !rd_live;
 
   // Storage
   T entries[DEPTH];
@@ -91,17 +94,26 @@ module cpn_async_fifo #(
   ptr_t wr_bin_at_rd;
   logic push;
   logic pop;
+  logic wr_clear_req_at_rd;
+  logic rd_clear_req_at_wr;
 
-  // Synchronize the opposite pointer into each side
+  // Synchronize the opposite pointer into each side. A pointer that its own
+  // side's reset clears, or that a write moves in that reset's window, must
+  // never be seen ahead of that side's clear request, so the pointers take
+  // one stage more than the request.
   for (genvar i = 0; i < PTR_W; i++) begin : g_sync
-    cpn_sync_bit u_rd_to_wr (
+    cpn_sync_bit #(
+        .STAGES(POINTER_STAGES)
+    ) u_rd_to_wr (
         .clk(wr_clk),
         .rst_n(wr_side_rst_n),
         .in(rd_gray[i]),
         .out(rd_gray_at_wr[i])
     );
 
-    cpn_sync_bit u_wr_to_rd (
+    cpn_sync_bit #(
+        .STAGES(POINTER_STAGES)
+    ) u_wr_to_rd (
         .clk(rd_clk),
         .rst_n(rd_side_rst_n),
         .in(wr_gray[i]),
@@ -120,6 +132,9 @@ module cpn_async_fifo #(
     if (!wr_side_rst_n) begin
       wr_bin  <= '0;
       wr_gray <= '0;
+    end else if (rd_clear_req_at_wr) begin
+      wr_bin  <= '0;
+      wr_gray <= '0;
     end else if (push) begin
       wr_bin  <= wr_bin + 1'b1;
       wr_gray <= bin_to_gray(wr_bin + 1'b1);
@@ -130,13 +145,17 @@ module cpn_async_fifo #(
     if (push) entries[wr_bin[ADDR_W-1:0]] <= wr_data;
   end
 
-  // Read side
-  assign rd_valid = rd_live && (rd_bin != wr_bin_at_rd);
+  // Read side. The write side's clear request closes it at once, so no word
+  // that the write side's reset may have spoiled is read.
+  assign rd_valid = rd_live && !wr_clear_req_at_rd && (rd_bin != wr_bin_at_rd);
   assign rd_data = entries[rd_bin[ADDR_W-1:0]];
   assign pop = rd_valid && rd_ready;
 
   always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
+      rd_bin  <= '0;
+      rd_gray <= '0;
+    end else if (wr_clear_req_at_rd) begin
       rd_bin  <= '0;
       rd_gray <= '0;
     end else if (pop) begin
@@ -145,15 +164,83 @@ module cpn_async_fifo #(
     end
   end
 
-  // Keep the checks off from the assertion of either reset until the side is live.
-  // The combined reset is part of the condition because in simulation a side's
-  // synchronized reset and live flag can start high, and they are only cleared
-  // at that side's first clock edge when no falling reset edge reaches them.
+  // Clear handshake. A side in reset raises its request and drops it once
+  // the other side acknowledges. The other side clears its pointers and
+  // acknowledges on the same edge, and holds the acknowledge until the
+  // request falls. Neither side resumes before both have cleared, whatever
+  // the length of the reset pulse or the rate of the other clock.
+  logic wr_clear_req;
+  logic wr_clear_ack;
+  logic rd_clear_req;
+  logic rd_clear_ack;
+  logic rd_clear_ack_at_wr;
+  logic wr_clear_ack_at_rd;
+
+  cpn_sync_bit u_rd_req_to_wr (
+      .clk(wr_clk),
+      .rst_n(wr_side_rst_n),
+      .in(rd_clear_req),
+      .out(rd_clear_req_at_wr)
+  );
+
+  cpn_sync_bit u_rd_ack_to_wr (
+      .clk(wr_clk),
+      .rst_n(wr_side_rst_n),
+      .in(rd_clear_ack),
+      .out(rd_clear_ack_at_wr)
+  );
+
+  cpn_sync_bit u_wr_req_to_rd (
+      .clk(rd_clk),
+      .rst_n(rd_side_rst_n),
+      .in(wr_clear_req),
+      .out(wr_clear_req_at_rd)
+  );
+
+  cpn_sync_bit u_wr_ack_to_rd (
+      .clk(rd_clk),
+      .rst_n(rd_side_rst_n),
+      .in(wr_clear_ack),
+      .out(wr_clear_ack_at_rd)
+  );
+
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_clear_req <= 1'b1;
+      wr_clear_ack <= 1'b0;
+    end else begin
+      if (rd_clear_ack_at_wr) wr_clear_req <= 1'b0;
+      wr_clear_ack <= rd_clear_req_at_wr;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_clear_req <= 1'b1;
+      rd_clear_ack <= 1'b0;
+    end else begin
+      if (wr_clear_ack_at_rd) rd_clear_req <= 1'b0;
+      rd_clear_ack <= wr_clear_req_at_rd;
+    end
+  end
+
+  assign wr_hold = wr_clear_req || rd_clear_ack_at_wr || rd_clear_req_at_wr || wr_clear_ack;
+  assign rd_hold = rd_clear_req || wr_clear_ack_at_rd || wr_clear_req_at_rd || rd_clear_ack;
+
+  // Flag a side in reset from the other side's request on
+  assign wr_in_reset = !wr_live || rd_clear_req_at_wr;
+  assign rd_in_reset = !rd_live || wr_clear_req_at_rd;
+
+  // Keep the checks off from the assertion of a side's reset, or the other
+  // side's clear request, until the side is live. The reset input is part of
+  // the condition because in simulation a side's synchronized reset and live
+  // flag can start high, and they are only cleared at that side's first clock
+  // edge when no falling reset edge reaches them.
   logic wr_checks_off;
   logic rd_checks_off;
 
-  assign wr_checks_off = !fifo_rst_n || !wr_side_rst_n || !wr_live;
-  assign rd_checks_off = !fifo_rst_n || !rd_side_rst_n || !rd_live;
+  assign wr_checks_off = !wr_rst_n || !wr_side_rst_n || wr_in_reset;
+  assign rd_checks_off = !rd_rst_n || !rd_side_rst_n || rd_in_reset;
 
   // Pointer checks
   assert property (@(posedge wr_clk) disable iff (wr_checks_off)
@@ -179,5 +266,12 @@ module cpn_async_fifo #(
 
   assert property (@(posedge rd_clk) disable iff (rd_checks_off) rd_valid && !rd_ready |=> rd_valid)
   else $error("cpn_async_fifo: read valid dropped before the pop");
+
+  // Handshake checks
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_side_rst_n) rd_clear_ack |-> !rd_live)
+  else $error("cpn_async_fifo: read side live while it acknowledges a clear");
+
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_side_rst_n) wr_clear_ack |-> !wr_live)
+  else $error("cpn_async_fifo: write side live while it acknowledges a clear");
 
 endmodule

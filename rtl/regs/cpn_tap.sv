@@ -185,7 +185,8 @@ module cpn_tap
   logic lost;
   logic lost_set;
   logic lost_now;
-  logic armed;
+  logic fifo_in_reset;
+  logic fifo_in_reset_before;
 
   assign update_request = (state == UPDATE_DR) && select_reg && dr_shift[DR_REQUEST_BIT];
   assign req_push_valid = update_request && req_push_ready;
@@ -198,20 +199,21 @@ module cpn_tap
   assign capture_reg = (state == CAPTURE_DR) && select_reg;
   assign rsp_pop_ready = capture_reg;
 
-  // The FIFO side flags fall asynchronously when rst_n resets the FIFOs and
-  // stay low for at least two edges of tck, so a late edge always sets lost.
-  // armed keeps the release after trst_n from counting as a loss.
-  assign lost_set = (update_request && !req_push_ready) ||
-      (armed && (req_tck_in_reset || rsp_tck_in_reset));
+  // The tck side flags rise on a tck edge once the clk side's clear request
+  // after rst_n has crossed, and stay high for several edges while the FIFOs
+  // clear. Only their rise counts as a loss, so a capture in that time does
+  // not report it twice. Their release after trst_n is no loss.
+  assign fifo_in_reset = req_tck_in_reset || rsp_tck_in_reset;
+  assign lost_set = (update_request && !req_push_ready) || (fifo_in_reset && !fifo_in_reset_before);
   assign lost_now = lost || lost_set;
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      armed <= 1'b0;
-      lost  <= 1'b0;
+      fifo_in_reset_before <= 1'b1;
+      lost <= 1'b0;
     end else begin
-      armed <= armed || (!req_tck_in_reset && !rsp_tck_in_reset);
-      lost  <= capture_reg ? 1'b0 : lost_now;
+      fifo_in_reset_before <= fifo_in_reset;
+      lost <= capture_reg ? 1'b0 : lost_now;
     end
   end
 

@@ -71,13 +71,31 @@ module tb_async_fifo;
 
   bit          push_held = 1'b0;
 
+  // Words pushed up to an edge at which the write side is in reset may be
+  // void. The first word pushed after such an edge starts a new run, and
+  // every word from there on must come out.
+  int unsigned void_limit = 0;
+  bit          fresh_start[int unsigned];
+  bit          wr_was_in_reset = 1'b1;
+
   // Hold valid until the word is taken, or until a reset voids it
   always @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
       push_held <= 1'b0;
+      wr_was_in_reset <= 1'b1;
+      void_limit <= push_seq;
     end else begin
       push_held <= wr_valid && !wr_ready;
-      if (wr_valid && wr_ready) push_seq <= push_seq + 1;
+      if (wr_valid && wr_ready) begin
+        push_seq <= push_seq + 1;
+        if (wr_was_in_reset && !wr_in_reset) fresh_start[push_seq] = 1'b1;
+      end
+      if (wr_in_reset) begin
+        wr_was_in_reset <= 1'b1;
+        void_limit <= push_seq + ((wr_valid && wr_ready) ? 1 : 0);
+      end else if (wr_valid && wr_ready) begin
+        wr_was_in_reset <= 1'b0;
+      end
     end
   end
 
@@ -94,23 +112,25 @@ module tb_async_fifo;
   int unsigned expected_seq = 0;
   int unsigned popped = 0;
   int          fifo_errors = 0;
-  bit          reset_since_pop = 1'b0;
-  int unsigned first_after_reset = 0;
 
   always @(negedge rd_clk) begin
     rd_ready <= consumer_on && ($urandom_range(99) < pop_prob);
   end
 
+  // A word popped is the next in order, or the first word of a run that
+  // the write side started after a reset. Words pushed before a reset may
+  // still come out in order until the read side has seen the reset.
   always @(posedge rd_clk) begin
     if (rd_valid && rd_ready) begin
-      int unsigned want;
-      want = reset_since_pop ? first_after_reset : expected_seq;
-      if (rd_data != want) begin
-        if (fifo_errors < 5) $display("  error: popped %0d, expected %0d", rd_data, want);
+      bit in_order;
+      bit new_run;
+      in_order = rd_data == expected_seq;
+      new_run = rd_data > expected_seq && fresh_start.exists(rd_data);
+      if (!in_order && !new_run) begin
+        if (fifo_errors < 5) $display("  error: popped %0d, expected %0d", rd_data, expected_seq);
         fifo_errors++;
       end
       expected_seq = rd_data + 1;
-      reset_since_pop = 1'b0;
       popped++;
     end
   end
@@ -137,12 +157,6 @@ module tb_async_fifo;
     rd_clocked <= 1'b1;
   end
 
-  // Mark a reset of either side: words not yet popped are void
-  task automatic note_fifo_reset();
-    reset_since_pop   = 1'b1;
-    first_after_reset = push_seq;
-  endtask
-
   task automatic fifo_start(input realtime wr_h, input realtime rd_h, input int unsigned pp,
                             input int unsigned qp);
     wr_half = wr_h;
@@ -158,12 +172,9 @@ module tb_async_fifo;
     pop_prob = 100;
     repeat (50) @(posedge rd_clk);
     repeat (10) @(posedge wr_clk);
-    if (!reset_since_pop && expected_seq != push_seq) begin
-      $display("  error: %0d words pushed, last popped %0d", push_seq, expected_seq);
-      fifo_errors++;
-    end
-    if (reset_since_pop && first_after_reset != push_seq) begin
-      $display("  error: words pushed after the reset never came out");
+    if (expected_seq != push_seq && push_seq > void_limit) begin
+      $display("  error: %0d words pushed, %0d after the last reset, next popped %0d", push_seq,
+               void_limit, expected_seq);
       fifo_errors++;
     end
     if (popped < min_words) begin
@@ -441,7 +452,6 @@ module tb_async_fifo;
     for (int r = 0; r < 20; r++) begin
       repeat ($urandom_range(3, 40)) @(posedge rd_clk);
       #0.37;
-      note_fifo_reset();
       // Push and pop at every chance around the release, so the first
       // cycle after each reset carries an access
       push_prob = 100;
