@@ -164,17 +164,30 @@ module cpn_async_fifo #(
     end
   end
 
-  // Clear handshake. A side in reset raises its request and drops it once
-  // the other side acknowledges. The other side clears its pointers and
-  // acknowledges on the same edge, and holds the acknowledge until the
-  // request falls. Neither side resumes before both have cleared, whatever
-  // the length of the reset pulse or the rate of the other clock.
-  logic wr_clear_req;
-  logic wr_clear_ack;
-  logic rd_clear_req;
-  logic rd_clear_ack;
-  logic rd_clear_ack_at_wr;
-  logic wr_clear_ack_at_rd;
+  // Clear handshake. A side in reset raises its clear request, which the
+  // other side obeys on its own clock: it closes, clears its pointers and
+  // stays closed while it sees the request. The requesting side drops the
+  // request once it has seen the other side return its ping four times,
+  // toggling the ping after each return. The other side takes the ping on
+  // the same edges as the request. Up to three values from before the reset
+  // can still be in flight on the other side, so the fourth return can only
+  // be of a ping that the other side took together with this request.
+  localparam int unsigned PING_ROUNDS = 4;
+
+  typedef logic [$clog2(PING_ROUNDS)-1:0] round_t;
+
+  logic   wr_clear_req;
+  logic   rd_clear_req;
+  logic   wr_ping;
+  logic   rd_ping;
+  round_t wr_rounds;
+  round_t rd_rounds;
+  logic   wr_echo;
+  logic   rd_echo;
+  logic   wr_ping_at_rd;
+  logic   rd_ping_at_wr;
+  logic   wr_echo_at_rd;
+  logic   rd_echo_at_wr;
 
   cpn_sync_bit u_rd_req_to_wr (
       .clk(wr_clk),
@@ -183,11 +196,22 @@ module cpn_async_fifo #(
       .out(rd_clear_req_at_wr)
   );
 
-  cpn_sync_bit u_rd_ack_to_wr (
+  cpn_sync_bit u_rd_ping_to_wr (
       .clk(wr_clk),
       .rst_n(wr_side_rst_n),
-      .in(rd_clear_ack),
-      .out(rd_clear_ack_at_wr)
+      .in(rd_ping),
+      .out(rd_ping_at_wr)
+  );
+
+  // The echo synchronizers start at the opposite of the ping's reset value,
+  // so that only an echo taken after the reset matches the ping
+  cpn_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_rd_echo_to_wr (
+      .clk(wr_clk),
+      .rst_n(wr_side_rst_n),
+      .in(rd_echo),
+      .out(rd_echo_at_wr)
   );
 
   cpn_sync_bit u_wr_req_to_rd (
@@ -197,35 +221,63 @@ module cpn_async_fifo #(
       .out(wr_clear_req_at_rd)
   );
 
-  cpn_sync_bit u_wr_ack_to_rd (
+  cpn_sync_bit u_wr_ping_to_rd (
       .clk(rd_clk),
       .rst_n(rd_side_rst_n),
-      .in(wr_clear_ack),
-      .out(wr_clear_ack_at_rd)
+      .in(wr_ping),
+      .out(wr_ping_at_rd)
   );
 
+  cpn_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_wr_echo_to_rd (
+      .clk(rd_clk),
+      .rst_n(rd_side_rst_n),
+      .in(wr_echo),
+      .out(wr_echo_at_rd)
+  );
+
+  // Toggle the ping on each return, and drop the request on the last
   always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
     if (!wr_side_rst_n) begin
       wr_clear_req <= 1'b1;
-      wr_clear_ack <= 1'b0;
+      wr_ping <= 1'b0;
+      wr_rounds <= '0;
+      wr_echo <= 1'b0;
     end else begin
-      if (rd_clear_ack_at_wr) wr_clear_req <= 1'b0;
-      wr_clear_ack <= rd_clear_req_at_wr;
+      wr_echo <= rd_ping_at_wr;
+      if (wr_clear_req && rd_echo_at_wr == wr_ping) begin
+        if (wr_rounds == round_t'(PING_ROUNDS - 1)) begin
+          wr_clear_req <= 1'b0;
+        end else begin
+          wr_ping   <= !wr_ping;
+          wr_rounds <= wr_rounds + 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
       rd_clear_req <= 1'b1;
-      rd_clear_ack <= 1'b0;
+      rd_ping <= 1'b0;
+      rd_rounds <= '0;
+      rd_echo <= 1'b0;
     end else begin
-      if (wr_clear_ack_at_rd) rd_clear_req <= 1'b0;
-      rd_clear_ack <= wr_clear_req_at_rd;
+      rd_echo <= wr_ping_at_rd;
+      if (rd_clear_req && wr_echo_at_rd == rd_ping) begin
+        if (rd_rounds == round_t'(PING_ROUNDS - 1)) begin
+          rd_clear_req <= 1'b0;
+        end else begin
+          rd_ping   <= !rd_ping;
+          rd_rounds <= rd_rounds + 1'b1;
+        end
+      end
     end
   end
 
-  assign wr_hold = wr_clear_req || rd_clear_ack_at_wr || rd_clear_req_at_wr || wr_clear_ack;
-  assign rd_hold = rd_clear_req || wr_clear_ack_at_rd || wr_clear_req_at_rd || rd_clear_ack;
+  assign wr_hold = wr_clear_req || rd_clear_req_at_wr;
+  assign rd_hold = rd_clear_req || wr_clear_req_at_rd;
 
   // Flag a side in reset from the other side's request on
   assign wr_in_reset = !wr_live || rd_clear_req_at_wr;
@@ -268,10 +320,12 @@ module cpn_async_fifo #(
   else $error("cpn_async_fifo: read valid dropped before the pop");
 
   // Handshake checks
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_side_rst_n) rd_clear_ack |-> !rd_live)
-  else $error("cpn_async_fifo: read side live while it acknowledges a clear");
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_side_rst_n)
+      rd_clear_req_at_wr |=> !wr_live && wr_bin == '0)
+  else $error("cpn_async_fifo: write side open under a clear request");
 
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_side_rst_n) wr_clear_ack |-> !wr_live)
-  else $error("cpn_async_fifo: write side live while it acknowledges a clear");
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_side_rst_n)
+      wr_clear_req_at_rd |=> !rd_live && rd_bin == '0)
+  else $error("cpn_async_fifo: read side open under a clear request");
 
 endmodule

@@ -108,9 +108,10 @@ module cpn_cover_tap (
   cp_tap_request_refused: cover property (@(posedge tck) disable iff (!trst_n) request_refused);
   cp_tap_lost_captured: cover property (@(posedge tck) disable iff (!trst_n) lost_captured);
 
-  // Results queued as seen on the clk side. Every REG_ACCESS scan captures
-  // before it updates, and with tck at 40 MHz a result reaches the tck side
-  // before the second capture after its request, so two results at most wait.
+  // Results queued as seen on the clk side while it is live. Every REG_ACCESS
+  // scan captures before it updates, and with tck at 40 MHz a result reaches
+  // the tck side before the second capture after its request, so two results
+  // at most wait.
   cp_tap_result_fifo_full: cover property (@(posedge clk) disable iff (!rst_n)
       results_queued == 3'd2);
   assert property (@(posedge clk) disable iff (!rst_n) results_queued <= 3'd2)
@@ -129,7 +130,7 @@ bind cpn_tap cpn_cover_tap u_cover_tap (
     .rst_n(rst_n),
     .request_refused(update_request && !req_push_ready),
     .lost_captured(capture_reg && lost_now),
-    .results_queued(3'(u_rsp_fifo.wr_bin - u_rsp_fifo.rd_bin_at_wr)),
+    .results_queued(u_rsp_fifo.wr_live ? 3'(u_rsp_fifo.wr_bin - u_rsp_fifo.rd_bin_at_wr) : 3'd0),
     .tlr_by_tms(state == SELECT_IR_SCAN && tms && (rsp_pop_valid || req_push_valid))
 );
 
