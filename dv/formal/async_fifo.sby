@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 12, cover 2
+# cost: prove 98, cover 146
 [tasks]
 prove
 cover
@@ -7,7 +7,8 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 80
+cover: skip 42
 multiclock on
 
 # The second -l turns off the anytime schedule that SymbiYosys asks PDR
@@ -29,6 +30,12 @@ abstract -state -enable g_meta[1].to_read -slice 0 w:u_fifo.g_sync[1].u_wr_to_rd
 abstract -state -enable g_meta[1].to_write -slice 0 w:u_fifo.g_sync[1].u_rd_to_wr.stages
 abstract -state -enable g_meta[2].to_read -slice 0 w:u_fifo.g_sync[2].u_wr_to_rd.stages
 abstract -state -enable g_meta[2].to_write -slice 0 w:u_fifo.g_sync[2].u_rd_to_wr.stages
+abstract -state -enable wr_req_moving -slice 0 w:u_fifo.u_wr_req_to_rd.stages
+abstract -state -enable wr_ping_moving -slice 0 w:u_fifo.u_wr_ping_to_rd.stages
+abstract -state -enable wr_echo_moving -slice 0 w:u_fifo.u_wr_echo_to_rd.stages
+abstract -state -enable rd_req_moving -slice 0 w:u_fifo.u_rd_req_to_wr.stages
+abstract -state -enable rd_ping_moving -slice 0 w:u_fifo.u_rd_ping_to_wr.stages
+abstract -state -enable rd_echo_moving -slice 0 w:u_fifo.u_rd_echo_to_wr.stages
 prep -top async_fifo
 formalff -clk2ff w:step %co:+[CLK] t:$dff %i
 

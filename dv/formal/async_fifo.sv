@@ -47,18 +47,23 @@ module async_fifo
       .rd_in_reset(rd_in_reset)
   );
 
-  // Count words in and out, both cleared by either reset like the pointers
-  logic fifo_rst_n;
+  // Count words in and out of each side, cleared with that side's pointers:
+  // by its own reset at once, or on its clock by the other side's request
+  logic wr_side_rst_n;
+  logic rd_side_rst_n;
 
-  assign fifo_rst_n = wr_rst_n && rd_rst_n;
+  assign wr_side_rst_n = u_fifo.wr_side_rst_n;
+  assign rd_side_rst_n = u_fifo.rd_side_rst_n;
 
-  always_ff @(posedge wr_clk or negedge fifo_rst_n) begin
-    if (!fifo_rst_n) wr_count <= '0;
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) wr_count <= '0;
+    else if (u_fifo.rd_clear_req_at_wr) wr_count <= '0;
     else if (wr_valid && wr_ready) wr_count <= wr_count + 1'b1;
   end
 
-  always_ff @(posedge rd_clk or negedge fifo_rst_n) begin
-    if (!fifo_rst_n) rd_count <= '0;
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) rd_count <= '0;
+    else if (u_fifo.wr_clear_req_at_rd) rd_count <= '0;
     else if (rd_valid && rd_ready) rd_count <= rd_count + 1'b1;
   end
 
@@ -71,16 +76,46 @@ module async_fifo
     if (!started) assume (!wr_rst_n && !rd_rst_n);
   end
 
-  // Pointers one step ago
+  // Pointers and handshake one step ago
   ptr_t wr_gray_before;
   ptr_t rd_gray_before;
-  logic reset_before;
+  logic wr_live_before;
+  logic rd_live_before;
+  logic wr_req_before;
+  logic wr_ping_before;
+  logic wr_echo_before;
+  logic rd_req_before;
+  logic rd_ping_before;
+  logic rd_echo_before;
 
   always_ff @(posedge step) begin
     wr_gray_before <= u_fifo.wr_gray;
     rd_gray_before <= u_fifo.rd_gray;
-    reset_before   <= !fifo_rst_n;
+    wr_live_before <= u_fifo.wr_live;
+    rd_live_before <= u_fifo.rd_live;
+    wr_req_before  <= u_fifo.wr_clear_req;
+    wr_ping_before <= u_fifo.wr_ping;
+    wr_echo_before <= u_fifo.wr_echo;
+    rd_req_before  <= u_fifo.rd_clear_req;
+    rd_ping_before <= u_fifo.rd_ping;
+    rd_echo_before <= u_fifo.rd_echo;
   end
+
+  // The first stage of each handshake synchronizer may capture either value
+  // of a request, ping or echo that has just changed
+  logic wr_req_moving;
+  logic wr_ping_moving;
+  logic wr_echo_moving;
+  logic rd_req_moving;
+  logic rd_ping_moving;
+  logic rd_echo_moving;
+
+  assign wr_req_moving  = u_fifo.wr_clear_req != wr_req_before;
+  assign wr_ping_moving = u_fifo.wr_ping != wr_ping_before;
+  assign wr_echo_moving = u_fifo.wr_echo != wr_echo_before;
+  assign rd_req_moving  = u_fifo.rd_clear_req != rd_req_before;
+  assign rd_ping_moving = u_fifo.rd_ping != rd_ping_before;
+  assign rd_echo_moving = u_fifo.rd_echo != rd_echo_before;
 
   // A synchronizer's first stage may capture either value of a pointer bit
   // that has just changed (abstract -state in the job, enabled by these)
@@ -112,24 +147,34 @@ module async_fifo
   // Check order, bounds and the Gray code
   always_comb begin
     if (started) begin
-      // a word leaves only once, and in the order it came
+      // a word leaves only once, in the order it came, and whole, also
+      // while a reset of either side crosses
       if (rd_valid) assert (rd_data == rd_count);
-      // no overflow, and no read past the write pointer
-      assert (occupancy <= ptr_t'(DEPTH));
-      if (rd_valid) assert (occupancy != '0);
-      if (wr_ready) assert (occupancy != ptr_t'(DEPTH));
+      // no overflow, and no read past the write pointer, while both sides
+      // are live
+      if (u_fifo.wr_live && u_fifo.rd_live) begin
+        assert (occupancy <= ptr_t'(DEPTH));
+        if (rd_valid) assert (occupancy != '0);
+        if (wr_ready) assert (occupancy != ptr_t'(DEPTH));
+      end
       // the true pointers stay with the counts
       assert (u_fifo.wr_bin == ptr_t'(wr_count));
       assert (u_fifo.rd_bin == ptr_t'(rd_count));
-      // one pointer bit changes per step outside a reset
-      if (fifo_rst_n && !reset_before) begin
+      // one pointer bit changes per step while the side stays live
+      if (u_fifo.wr_live && wr_live_before) begin
         assert ($countones(u_fifo.wr_gray ^ wr_gray_before) <= 1);
+      end
+      if (u_fifo.rd_live && rd_live_before) begin
         assert ($countones(u_fifo.rd_gray ^ rd_gray_before) <= 1);
       end
-      // no side takes or gives a word in reset
-      if (!fifo_rst_n) assert (!wr_ready && !rd_valid);
-      if (wr_in_reset) assert (!wr_ready);
+      // no side takes or gives a word in its own reset, and none gives one
+      // once the other side's request has arrived
+      if (!wr_rst_n) assert (!wr_ready);
+      if (!rd_rst_n) assert (!rd_valid);
       if (rd_in_reset) assert (!rd_valid);
+      // a side is live only once its own clear request has dropped
+      if (u_fifo.wr_live) assert (!u_fifo.wr_clear_req);
+      if (u_fifo.rd_live) assert (!u_fifo.rd_clear_req);
     end
   end
 
