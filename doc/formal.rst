@@ -306,15 +306,20 @@ with ``sby`` alone, with their cover tasks in the same figure.
        ``merger_pattern_order``, ``merger_host_order``, ``merger_packet_end``
      - ``scan_config_upset`` (configurations 0 and 8), ``repair_root_upset``
        (configuration 0)
-   * - The TAP's asynchronous FIFO changes one bit of a Gray pointer per
-       edge, never overflows or underflows, and delivers words in order, on
-       two unrelated clocks with their own resets
+   * - The TAP's asynchronous FIFO delivers words whole and in order, also
+       while a reset of either side reaches the other through the clear
+       handshake, changes one bit of a Gray pointer per edge while a side is
+       live, and never overflows or underflows while both sides are live. A
+       side is live only once its own clear request has dropped, and it
+       closes and clears its pointers under the other side's request. The two
+       clocks are unrelated, and each reset is asserted at any step
      - ``async_fifo``: ``cpn_async_fifo``
-     - depth 4, 4-bit words, a synchronizer free to capture either value of a
-       changing bit
+     - depth 4, 4-bit words, the first stage of every synchronizer free to
+       capture either value of a changing bit
      - unbounded
      - abc pdr -l
-     - 53 s; cover 6 s
+     - 98 s; cover 146 s (``make formal JOBS=1 FORMAL_ONLY=async_fifo``, at
+       a load of about 15)
      - pass
      - ``dv/tb/bind/async_fifo_props.sv``: ``fifo_word_order``,
        ``fifo_no_overflow``, ``fifo_pointers_follow``, and the assertions of
@@ -822,9 +827,14 @@ The repair-bus proofs use stub wrappers that answer one cycle after a
 request, and ``repair_word`` proves that the wrapper does so. The merger
 proof is bounded and follows one pattern only, with entries that carry
 their own place as data, so the order of patterns and the mailbox split are
-checked in simulation only (``merger_pattern_order``). The FIFO proof lets a
-synchronizer capture either value of a pointer bit that is changing, as a
-metastable flop may.
+checked in simulation only (``merger_pattern_order``). The FIFO proof lets
+the first stage of every synchronizer, of the pointers and of the clear
+handshake, capture either value of a bit that is changing, as a metastable
+flop may. It takes a reset at a step, not inside the window of a clock edge,
+and it does not cover the registers of ``cpn_tap`` that load from the FIFO,
+which the crossing check below covers. Its cover task skips the first 42
+steps, because both sides leave the reset held at the start only after
+their handshakes, so no cover is reached before step 43.
 
 The flight-port proofs take the response framer's words as free inputs that
 keep the framer's own handshake. They do not show that no response is lost
@@ -906,6 +916,50 @@ an aborted run are not proved. ``lbist_result_read`` checks them in
 simulation on every read of a kept result, and ``lbist_run_scan_in`` checks
 the phase shifter bits at the pins. Chains longer than 4, windows longer than
 4 and more than three patterns are covered in simulation only.
+
+Reset and clock crossings of the TAP
+------------------------------------
+
+The TAP, its instruction register and the ``tck`` side of the two register
+FIFOs run on ``tck`` and are reset by ``trst_n``, and the rest of the ground
+top on ``clk`` and ``rst_n``. ``cpn_tap`` holds every path between the two.
+A simulation cannot put a reset edge inside the setup and hold window of a
+flip-flop, so a structural check of the crossings runs with the unit tests:
+
+::
+
+   make test-rdc-tap
+
+It elaborates ``cpn_tap`` with its FIFOs flat through the proof front end
+and runs ``dv/formal/check_rdc.py`` on the netlist. For every flip-flop and
+memory, the script finds the reset inputs that can change it without its
+clock, through its own asynchronous controls and through those of every
+flip-flop that drives them. It then follows the data, enable and
+synchronous reset inputs of each flip-flop back through logic to the
+flip-flops, memories and inputs that they load from, and reports:
+
+* a flip-flop that loads from a flip-flop or input of another clock,
+* a flip-flop that loads from a flip-flop which a reset can clear
+  asynchronously while leaving the loading flip-flop alone,
+* a flip-flop whose asynchronous controls come from a flip-flop of another
+  clock, and a reset input used as data,
+* an output (``reg_req``, ``tdo``, ``tdo_en``) driven from a flip-flop of
+  another clock or of another reset than its readers'.
+
+Two loads are allowed: the first stage of a synchronizer (``cpn_sync_bit``,
+``cpn_rst_sync``), and the read of an asynchronous FIFO's storage, whose
+Gray pointers and clear handshake keep a slot from being read while it is
+written or spoiled by a reset. The check prints one line per offending
+register with the registers it loads from, and ``PASS rdc_tap`` or
+``FAIL rdc_tap``. It takes about a second.
+
+On release 1.3, where each FIFO side was reset by both resets at once, the
+check reports nine registers: ``busy``, ``orphan`` and the four fields of
+``reg_req``, reset by ``rst_n``, load from FIFO registers that ``trst_n``
+clears, and ``armed``, ``lost`` and ``dr_shift``, reset by ``trst_n``, load
+from FIFO registers that ``rst_n`` clears. The check is structural. It does
+not show that the clear handshake orders a request ahead of the pointers,
+which the FIFO proof shows, nor does it time a path.
 
 Mutant equivalence proofs
 -------------------------
