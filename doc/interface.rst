@@ -74,12 +74,23 @@ The first ingress word can be taken at the fourth rising edge after the
 release. After reset, every
 repair word is zero, every node is inactive, and every sequence number is zero.
 
-``trst_n`` resets the TAP controller, its instruction and the TCK side of the
-two register FIFOs. A reset of either domain alone clears both sides of both
-FIFOs before either side resumes, so a register request crossing at that time
-is either carried out whole or not at all. A TAP reset never disturbs packet
-traffic, scan or repair. Test-Logic-Reset reached through TMS resets the TAP
-state and instruction but not the FIFOs.
+``trst_n`` resets the TAP controller, its instruction and the ``tck`` side of
+the two register FIFOs, and ``rst_n`` resets their ``clk`` side. A reset of
+either domain alone clears both sides of both FIFOs before either side
+resumes, so a register request crossing at that time is either carried out
+whole or not at all, and a result is either read whole or reported lost. A
+TAP reset never disturbs packet traffic, scan or repair. Test-Logic-Reset
+reached through TMS resets the TAP state and instruction but not the FIFOs.
+
+A reset reaches the other domain's side of the FIFOs only through a
+handshake on that side's clock. That side therefore still completes a
+transfer queued before the reset in the first three cycles of its clock
+after the reset is asserted: the ``clk`` side can issue a request to the
+registers, and a REG_ACCESS capture can take a waiting result. The register
+path resumes at most 24 ``tck`` cycles after the reset is released. The
+handshake needs ``tck`` to run, so after ``rst_n`` alone with ``tck``
+stopped, no TAP request is carried out until ``tck`` has run for up to 24
+cycles.
 
 Ports
 -----

@@ -246,7 +246,13 @@ Weaknesses
      - The ground top has the fabric clock and TCK, so its proof runs with
        the checker's control rule off. Glitches on clocks and clears and the
        crossings between ``clk`` and ``tck`` are not checked by it. The
-       crossings are covered by the asynchronous FIFO's proof and tests.
+       structural crossing check of the TAP (``test-rdc-tap``) finds no
+       register that loads across the two clocks or the two resets outside
+       the synchronizers and the FIFO storage, and the FIFO's proof covers
+       its clear handshake with either reset at any step. No check times a
+       reset edge against a clock edge in the gates, and the registers of
+       ``cpn_tap`` around the FIFOs are covered by the structural check and
+       simulation only, not by a proof.
    * - Equivalence of the flight top through a netlist copy
      - The only ASAP7 flip-flop with an asynchronous reset stores the
        complement of its D input, so the checker finds no partner of the

@@ -64,8 +64,8 @@ module cpn_async_fifo #(
       .rst_n_out(rd_side_rst_n)
   );
 
-  // Mark each side live once its reset and both handshakes are over, so
-  // that reset is never used as data
+  // Mark each side live once its own clear request has dropped and it sees
+  // none from the other side, so that reset is never used as data
   logic wr_live;
   logic rd_live;
 
