@@ -318,8 +318,8 @@ with ``sby`` alone, with their cover tasks in the same figure.
        capture either value of a changing bit
      - unbounded
      - abc pdr -l
-     - 98 s; cover 146 s (``make formal JOBS=1 FORMAL_ONLY=async_fifo``, at
-       a load of about 15)
+     - 81 s; cover 83 s (``make formal FORMAL_ONLY=async_fifo`` with
+       ``JOBS=2`` and ``JOBS=1``, at a load of about 15)
      - pass
      - ``dv/tb/bind/async_fifo_props.sv``: ``fifo_word_order``,
        ``fifo_no_overflow``, ``fifo_pointers_follow``, and the assertions of
@@ -832,9 +832,13 @@ the first stage of every synchronizer, of the pointers and of the clear
 handshake, capture either value of a bit that is changing, as a metastable
 flop may. It takes a reset at a step, not inside the window of a clock edge,
 and it does not cover the registers of ``cpn_tap`` that load from the FIFO,
-which the crossing check below covers. Its cover task skips the first 42
-steps, because both sides leave the reset held at the start only after
-their handshakes, so no cover is reached before step 43.
+which the crossing check below covers. Its cover task skips the first 36
+steps, in which both sides are still in the handshakes that follow the
+reset held at the start. Its first cover is reached at step 37. The proof fails,
+as it should, on copies of the FIFO (kept outside the repository) that
+drop the request with the second return of the ping instead of the third,
+that synchronize the pointers through two stages instead of three, or that
+leave the read side open while the write side's request is seen.
 
 The flight-port proofs take the response framer's words as free inputs that
 keep the framer's own handshake. They do not show that no response is lost

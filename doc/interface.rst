@@ -87,9 +87,9 @@ handshake on that side's clock. That side therefore still completes a
 transfer queued before the reset in the first three cycles of its clock
 after the reset is asserted: the ``clk`` side can issue a request to the
 registers, and a REG_ACCESS capture can take a waiting result. The register
-path resumes at most 24 ``tck`` cycles after the reset is released. The
+path resumes at most 20 ``tck`` cycles after the reset is released. The
 handshake needs ``tck`` to run, so after ``rst_n`` alone with ``tck``
-stopped, no TAP request is carried out until ``tck`` has run for up to 24
+stopped, no TAP request is carried out until ``tck`` has run for up to 20
 cycles.
 
 Ports

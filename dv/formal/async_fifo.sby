@@ -1,5 +1,5 @@
 # limit: 300
-# cost: prove 98, cover 146
+# cost: prove 81, cover 84
 [tasks]
 prove
 cover
@@ -7,8 +7,8 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 80
-cover: skip 42
+cover: depth 70
+cover: skip 36
 multiclock on
 
 # The second -l turns off the anytime schedule that SymbiYosys asks PDR

@@ -167,12 +167,14 @@ module cpn_async_fifo #(
   // Clear handshake. A side in reset raises its clear request, which the
   // other side obeys on its own clock: it closes, clears its pointers and
   // stays closed while it sees the request. The requesting side drops the
-  // request once it has seen the other side return its ping four times,
+  // request once it has seen the other side return its ping three times,
   // toggling the ping after each return. The other side takes the ping on
-  // the same edges as the request. Up to three values from before the reset
-  // can still be in flight on the other side, so the fourth return can only
+  // the same edges as the request. Its three flops on the way can still hold
+  // samples from before the reset, but these show at most one change, the
+  // reset's own: a ping toggles only a full round trip after the last, and
+  // not at all once the request has dropped. So the third return can only
   // be of a ping that the other side took together with this request.
-  localparam int unsigned PING_ROUNDS = 4;
+  localparam int unsigned PING_ROUNDS = 3;
 
   typedef logic [$clog2(PING_ROUNDS)-1:0] round_t;
 

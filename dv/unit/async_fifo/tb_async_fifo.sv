@@ -464,7 +464,7 @@ module tb_async_fifo;
       rd_rst_n = 1'b1;
       #($urandom_range(1, 30) * 1.0);
       wr_clock_on = 1'b1;
-      // Leave time for the clear handshake, four round trips between the
+      // Leave time for the clear handshake, three round trips between the
       // two clocks, before the next reset
       #200;
       push_prob = $urandom_range(20, 90);
