@@ -3304,18 +3304,25 @@ Resets of the TAP
 
 ``trst_n`` resets the TAP controller to Test-Logic-Reset, selects IDCODE, and
 resets the ``tck`` side of both FIFOs. ``rst_n`` resets the ``clk`` side. A
-reset of either side clears the pointers of both sides of both FIFOs, at once
-when it is asserted, and each side resumes when its own reset has been
-released on its own clock, so neither side resumes with a pointer the other
-has lost. A request is carried across whole or not at all.
+reset of either side reaches the other side of both FIFOs through a handshake
+on that side's clock (Clocks and resets). The other side closes within three
+cycles of its clock after the reset is asserted, clears its pointers and
+stays closed until the reset side has been released and has completed the
+handshake. Neither side resumes before both are clear, so a request is
+carried across whole or not at all.
 
 * ``trst_n`` alone: requests still in the request FIFO are discarded and not
-  carried out. A request already issued to ``cpn_regs`` is carried out, but its
+  carried out, except a request that the ``clk`` side issues in the first
+  three ``clk`` cycles after ``trst_n`` is asserted, which is carried out
+  whole. A request already issued to ``cpn_regs`` is carried out, but its
   result is discarded, as are results waiting in the result FIFO. ``lost`` is
   cleared.
 * ``rst_n`` alone: every register is reset, queued requests and results are
-  discarded, and the next REG_ACCESS capture shows ``lost``. The TAP state and
-  instruction do not change, and ``tdo`` keeps shifting.
+  discarded, and the next REG_ACCESS capture shows ``lost``. A REG_ACCESS
+  capture in the first three ``tck`` cycles after ``rst_n`` is asserted can
+  still take a waiting result, whole, and the capture after it shows
+  ``lost``. The TAP state and instruction do not change, and ``tdo`` keeps
+  shifting.
 * Test-Logic-Reset reached through ``tms`` resets the TAP state and
   instruction but not the FIFOs, so queued requests and results are kept.
 
