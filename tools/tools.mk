@@ -50,7 +50,8 @@ sim_run_dpi = $(SIMULATOR) sim $(SIM_THREAD_ARGS) -f $(1) --top $(3) --seed $(4)
   -sv_lib $(basename $(2)) -GCFG_SEL=$(5) $(6)
 
 # Every tool that the CI targets call
-CI_TOOLS := verilator verilator_coverage lcov slang verible-verilog-format $(SIMULATOR) $(SYNTHESIS) python3 shuf
+CI_TOOLS := verilator verilator_coverage lcov slang verible-verilog-format $(SIMULATOR) $(SYNTHESIS) yosys sby \
+  python3 shuf
 
 .PHONY: check-tools
 check-tools:
