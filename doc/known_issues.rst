@@ -97,13 +97,21 @@ Weaknesses
        masks first, as the wrapper tests do. In silicon the bits are merely
        unknown, and a compare with clear masks ignores them.
    * - Wrapper hold timing assumes registered neighbours
-     - ``syn/cpn_wrapper.sdc`` gives the wrapper's inputs a minimum delay
-       of 200 ps, because every input is taken to come from a register on
-       the same clock tree, about 180 ps after the edge at WC. With the 50
-       ps of the tops' SDCs, the 512 boundary cells that capture their pins
-       failed hold in ``make pnr`` (-87.7 ps at WC), because hold repair
-       reached its buffer limit. An integrator whose interconnect is faster
-       must repair hold at the wrapper's inputs in the chip's own layout.
+     - ``syn/cpn_wrapper.sdc`` assumes that every input of the wrapper
+       changes no earlier than 200 ps after the clock edge, which is when a
+       register on the same clock tree changes (about 180 ps at WC). With
+       50 ps, the boundary cells that capture their pins failed hold in
+       ``make pnr``. The tops' scan and WSP outputs and the wrapper's
+       ``wso``, ``wp_so`` and ``func_out`` guarantee those 200 ps, so a net
+       between a host and a wrapper, or between two wrappers, holds if its
+       wires add no negative delay. To keep that guarantee at BC, the
+       wrapper layout spends about 1,000 hold buffers (some 90 um2, 13% of
+       its area) on the paths from the update stages to ``func_out``. The
+       assumption still binds the core and the chip: ``core_out`` must
+       change no earlier than a register of the core would, and an
+       integrator whose core drives ``core_out`` sooner, or whose clock tree
+       skews a wrapper against its host or neighbours, must repair hold at
+       the wrapper's inputs in the chip's own layout.
    * - Consecutive upsets of the voted WIR
      - The voted WIR corrects an upset of one copy at the next edge. Two
        upsets of different copies in consecutive cycles are each corrected,
