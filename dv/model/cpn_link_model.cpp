@@ -135,9 +135,10 @@ void LinkModel::header_found() {
     error.cause = CAUSE_HEADER;
     error.discarded = hunt_discarded_;
 
-    // The expected number is taken when this header passes. The verdict of the packet
-    // before the hunt can still be on its way then (an RS body), so that packet may or
-    // may not be counted yet.
+    // The expected number is taken after the verdicts of the packets ahead of this
+    // one. The model judges this header as it passes, when the verdict of the packet
+    // before the hunt can still be on its way (an RS body), so that packet may or may
+    // not be counted yet.
     error.expected = expected_seq_;
     error.expected_low = last_accepted_ ? (expected_seq_ - 1) & 0xFFFF : expected_seq_;
     error.what = "ERROR HEADER after a hunt";
