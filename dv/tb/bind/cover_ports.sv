@@ -234,7 +234,7 @@ endmodule
 bind cpn_regs cpn_cover_regs u_cover_regs (
     .clk(clk),
     .rst_n(rst_n),
-    .write_read_only(do_write && read_only && known),
+    .write_read_only(do_write && !writable && known),
     .ctrl_bad(do_write && offset == REG_CTRL && ctrl_bad),
     .repair_sel_busy(do_write && offset == REG_REPAIR_SEL && repair_busy),
     .counter_clear_meets_error(do_write && offset >= REG_ERR_BASE + 10'd1 &&
