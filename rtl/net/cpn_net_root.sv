@@ -813,7 +813,7 @@ module cpn_net_root
       |-> net_lbist_run)
   else $error("cpn_net_root: run marker outside a run");
   assert property (@(posedge clk) disable iff (!rst_n)
-      bus_next.kind == NET_CONFIG && op.kind == OP_END && op_end.wir_change
+      op_valid && bus_next.kind == NET_CONFIG && op.kind == OP_END && op_end.wir_change
       |=> (bus_next.kind == NET_IDLE) [* WIR_GAP])
   else $error("cpn_net_root: word sent inside the WIR gap");
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -834,10 +834,11 @@ module cpn_net_root
   assert property (@(posedge clk) disable iff (!rst_n) geometry_write |-> !op_end.cancel)
   else $error("cpn_net_root: cancel marker wrote the geometry");
   assert property (@(posedge clk) disable iff (!rst_n)
-      bus_next.kind == NET_CONFIG && op.kind == OP_END && op_end.cancel |-> cancel_pending)
+      op_valid && bus_next.kind == NET_CONFIG && op.kind == OP_END && op_end.cancel
+      |-> cancel_pending)
   else $error("cpn_net_root: cancel marker without a refused CONFIG");
-  assert property (@(posedge clk) disable iff (!rst_n) op_end.cancel && op.kind == OP_END
-      |-> !op_end.wir_change)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op.kind == OP_END && op_end.cancel |-> !op_end.wir_change)
   else $error("cpn_net_root: refused CONFIG starts a WIR gap");
   assert property (@(posedge clk) disable iff (!rst_n) config_take |-> settle == '0)
   else $error("cpn_net_root: CONFIG ended while the previous one settles");

@@ -1120,6 +1120,29 @@ module tb_scan_net;
     end
   endtask
 
+  // Power up with every entry of the root's operation queue holding the end
+  // marker of a refused CONFIG with a WIR change, which no push can make, hold
+  // reset for 1 to 8 cycles, wait with no traffic, then stream as usual
+  task automatic case_stale_queue();
+    int ids[];
+    host_cfg_t cfgs[];
+    int frames;
+    int frame_bits;
+    start_case();
+    rst_n = 1'b0;
+    for (int i = 0; i < 4; i++) dut.u_root.u_ops.entries[i] = {3'd2, {NET_PAYLOAD_W{1'b1}}};
+    repeat ($urandom_range(1, 8)) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    repeat (50) @(posedge clk);
+    make_cores(12, 0);
+    random_config(1000, 12, 0, ids, cfgs, frames, frame_bits);
+    send_config(ids, cfgs, 1'b1, frames, frame_bits, 16);
+    send_patterns(2, 100, 900);
+    flush_stream(16);
+    finish_case("stale_queue_after_reset");
+  endtask
+
   // Upsets in configuration copies while streaming
   task automatic case_upset();
     int ids[];
@@ -1937,6 +1960,7 @@ module tb_scan_net;
     $display("scan network testbench: %0d nodes, B = %0d, %0d channels, log depth %0d, seed %0d",
              NODES, BUS, CHANNELS, DEPTH, seed);
     if (!$value$plusargs("case=%s", only)) only = "all";
+    if (only == "all" || only == "stale") case_stale_queue();
     if (only == "all" || only == "random") case_random("random_patterns", 3, 4, 24, 0, 40, 0, 1000);
     if (only == "all" || only == "straddle")
       case_random("straddle_words_and_packets", 3, 4, 30, 1, 7, 300, 600);
