@@ -155,9 +155,18 @@ Weaknesses
        the nets to macro pins itself.
    * - Random-start simulation
      - An asynchronous reset whose net starts low has no falling edge in
-       Verilator, so flops behind it are cleared only by the first clock
-       edge. The assertions and the harness checks of outputs in reset
-       therefore start one edge into reset. The random-start tests run in
+       Verilator, so flops behind it are cleared only by the first rising
+       clock edge. The testbench gives ``rst_n`` and ``trst_n`` a falling
+       edge at 1 ps, but the reset that ``cpn_rst_sync`` drives inside each
+       top can start low and then has none. The assertions and the harness
+       checks of outputs in reset therefore start at the first rising edge
+       of ``clk``. The checks that disable in reset need nothing more. The
+       reset checks of the flight ports sample on the falling edges from
+       that rising edge on, and the checks of ``cpn_ram_1r1w`` start at the
+       second edge. Each of these modules keeps a flag for this that only
+       its assertions read and that relies on its initial value. The
+       random-start tests (``test-top-xrand`` on the ground top, and
+       ``test-top-power-up`` on the ground and the flight top) run in
        Verilator only. A top-level run tried by hand in the simulator with a
        random two-state start of ``cpn_top_ground`` failed the harness's scan
        port checks in cycles 0 and 1 only, which looks like the same missing
