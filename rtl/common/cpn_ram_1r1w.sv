@@ -170,36 +170,24 @@ module cpn_ram_1r1w #(
 
   end
 
-  // Check from the second edge of clk on. The ports come from flops that a
-  // simulator clears at the first edge when their reset starts low, so at
-  // that edge they still hold start values that silicon never shows.
-  logic clock_started;
-
-  initial clock_started = 1'b0;
-
-  always @(posedge clk) clock_started <= 1'b1;
-
   // Check addresses known, equal in every copy and in range, and one way
   // selected per read
-  assert property (@(posedge clk) clock_started && write_en |-> !$isunknown(write_addr))
+  assert property (@(posedge clk) write_en |-> !$isunknown(write_addr))
   else $error("cpn_ram_1r1w: write address unknown");
-  assert property (@(posedge clk)
-      clock_started && write_en |-> write_addr == {WRITE_COPIES{write_addr[0]}})
+  assert property (@(posedge clk) write_en |-> write_addr == {WRITE_COPIES{write_addr[0]}})
   else $error("cpn_ram_1r1w: copies of the write address differ");
-  assert property (@(posedge clk) clock_started && read_en |-> !$isunknown(read_addr))
+  assert property (@(posedge clk) read_en |-> !$isunknown(read_addr))
   else $error("cpn_ram_1r1w: read address unknown");
 
   if (!USE_FLOPS && WAYS > 1) begin : g_way_check
-    assert property (@(posedge clk) clock_started && read_en |=> $onehot(
-        g_macros.g_way_select.read_way_q
-    ))
+    assert property (@(posedge clk) read_en |=> $onehot(g_macros.g_way_select.read_way_q))
     else $error("cpn_ram_1r1w: read select not one-hot");
   end
 
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
-    assert property (@(posedge clk) clock_started && write_en |-> 32'(write_addr[0]) < DEPTH)
+    assert property (@(posedge clk) write_en |-> 32'(write_addr[0]) < DEPTH)
     else $error("cpn_ram_1r1w: write address %0d past depth %0d", write_addr[0], DEPTH);
-    assert property (@(posedge clk) clock_started && read_en |-> 32'(read_addr) < DEPTH)
+    assert property (@(posedge clk) read_en |-> 32'(read_addr) < DEPTH)
     else $error("cpn_ram_1r1w: read address %0d past depth %0d", read_addr, DEPTH);
   end
 

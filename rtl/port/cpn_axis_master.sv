@@ -49,16 +49,9 @@ module cpn_axis_master (
 
   assign m_axis_tkeep = '1;
 
-  // Sample the reset check on the falling edges from the first rising edge
-  // on. A simulator clears a flop whose reset starts low only at that rising
-  // edge, and a clock that starts high falls at time 0.
-  logic clock_started;
-
-  initial clock_started = 1'b0;
-
-  always @(posedge clk) clock_started <= 1'b1;
-
-  assert property (@(negedge clk) clock_started && !rst_n |-> !m_axis_tvalid)
+  // Sample the reset check on the falling edge, because a simulator may clear
+  // a flop whose reset starts low only at the first rising edge
+  assert property (@(negedge clk) !rst_n |-> !m_axis_tvalid)
   else $error("cpn_axis_master: TVALID high in reset");
 
 endmodule

@@ -94,16 +94,9 @@ module cpn_axis_slave (
   else $error("cpn_axis_slave: ingress valid dropped while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> $stable(out_beat))
   else $error("cpn_axis_slave: ingress word changed while stalled");
-  // Sample the reset check on the falling edges from the first rising edge
-  // on. A simulator clears a flop whose reset starts low only at that rising
-  // edge, and a clock that starts high falls at time 0.
-  logic clock_started;
-
-  initial clock_started = 1'b0;
-
-  always @(posedge clk) clock_started <= 1'b1;
-
-  assert property (@(negedge clk) clock_started && !rst_n |-> !s_axis_tready)
+  // Sample the reset check on the falling edge, because a simulator may clear
+  // a flop whose reset starts low only at the first rising edge
+  assert property (@(negedge clk) !rst_n |-> !s_axis_tready)
   else $error("cpn_axis_slave: TREADY high in reset");
 
 endmodule

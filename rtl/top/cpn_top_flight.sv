@@ -194,17 +194,9 @@ module cpn_top_flight
   );
 
   // Check the port rules at the pins. The reset check samples on the falling
-  // edges from the first rising edge on, because a simulator clears a flop
-  // whose reset starts low only at that rising edge, and a clock that starts
-  // high falls at time 0.
-  logic clock_started;
-
-  initial clock_started = 1'b0;
-
-  always @(posedge clk) clock_started <= 1'b1;
-
-  assert property (@(negedge clk)
-      clock_started && !rst_n_sync |-> !s_axis_tready && !m_axis_tvalid && !pready)
+  // edge, because a simulator may clear a flop whose reset starts low only at
+  // the first rising edge.
+  assert property (@(negedge clk) !rst_n_sync |-> !s_axis_tready && !m_axis_tvalid && !pready)
   else $error("cpn_top_flight: port live while the logic is in reset");
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
