@@ -155,22 +155,24 @@ Weaknesses
        the nets to macro pins itself.
    * - Random-start simulation
      - An asynchronous reset whose net starts low has no falling edge in
-       Verilator, so flops behind it are cleared only by the first rising
-       clock edge. The testbench gives ``rst_n`` and ``trst_n`` a falling
-       edge at 1 ps, but the reset that ``cpn_rst_sync`` drives inside each
-       top can start low and then has none. The assertions and the harness
-       checks of outputs in reset therefore start at the first rising edge
-       of ``clk``. The checks that disable in reset need nothing more. The
-       reset checks of the flight ports sample on the falling edges from
-       that rising edge on, and the checks of ``cpn_ram_1r1w`` start at the
-       second edge. Each of these modules keeps a flag for this that only
-       its assertions read and that relies on its initial value. The
-       random-start tests (``test-top-xrand`` on the ground top, and
-       ``test-top-power-up`` on the ground and the flight top) run in
-       Verilator only. A top-level run tried by hand in the simulator with a
-       random two-state start of ``cpn_top_ground`` failed the harness's scan
-       port checks in cycles 0 and 1 only, which looks like the same missing
-       reset edge. It is not part of ``make test``.
+       Verilator, so the flops behind it would be cleared only by the first
+       rising clock edge, while silicon holds them clear from power-up. The
+       testbench therefore drives ``rst_n`` and ``trst_n`` high at time 0
+       and low at 1 ps, and starts ``clk`` and ``tck`` low in their
+       declarations, which gives no clock edge at time 0. At time 0 it also
+       sets every stage of each ``cpn_rst_sync`` to the released value with
+       a force and a release (the top's own synchronizer, and on the ground
+       top those of both sides of the TAP's two FIFOs), so every
+       synchronized reset falls at 1 ps and the assertions hold from time 0.
+       The harness's check that the ports are closed in reset still skips
+       the first rising edge of ``clk``. The random-start tests
+       (``test-top-xrand`` on the ground top, and ``test-top-power-up`` on
+       the ground and the flight top) run in Verilator only. In the
+       simulator, with a random two-state start of ``cpn_top_ground`` in
+       configuration 1, ``smoke`` and ``power_up_idle`` failed the harness's
+       scan port checks at cycle 0 on seed 3 before the testbench released
+       the synchronizers, and passed on seeds 1 to 4 after. These runs were
+       tried by hand and are not part of ``make test``.
    * - Response framer throughput
      - One idle cycle follows every response packet, and the RS encoder
        drains between RS-coded responses. The requirements set no figure for

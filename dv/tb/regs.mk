@@ -6,11 +6,12 @@ TOP_TESTS_CFG8 += regs_read_only:1 mbist_refused_expected:1
 # Power-up with no traffic from random register values, as CFG_SEL:SEED in the builds
 # of configurations 0 and 8. The seed gives both the start state of Verilator's random
 # reset and the length of the first reset. Seeds 42 and 53 leave stale entries at the
-# head of the root's operation queue. On seeds 1, 6, 35 and 118 the synchronized reset
-# starts low, so the simulator clears the flops behind it only at the first rising edge
-# of clk. They check that the RAM wrapper's checks (seed 1 in both builds) and the
-# flight ports' reset checks (PREADY on 35, TREADY on 118, all three ports on 6) start
-# after that edge.
+# head of the root's operation queue. On seeds 1, 6, 35 and 118 the reset synchronizer
+# starts low. They check that the testbench releases it at time zero, so that the
+# synchronized reset falls with rst_n. Without that, the simulator clears the flops behind
+# it only at the first rising edge of clk, and the RAM wrapper's write-address check (seed
+# 1 in both builds) and the flight ports' reset checks (PREADY on 35, TREADY on 118, all
+# three ports on 6) fire.
 TOP_POWER_UP_RUNS := 0:1 0:3 0:4 0:5 0:11 0:42 0:53 \
   8:1 8:3 8:4 8:5 8:6 8:11 8:35 8:42 8:53 8:118
 

@@ -199,7 +199,7 @@ module tb_top;
   );
 
   // DUT pins
-  logic                                 clk;
+  logic                                 clk = 1'b0;
   logic                                 rst_n;
   logic             [       WORD_W-1:0] tp_in_data;
   logic                                 tp_in_valid;
@@ -207,7 +207,7 @@ module tb_top;
   logic             [       WORD_W-1:0] tp_out_data;
   logic                                 tp_out_valid;
   logic                                 tp_out_ready;
-  logic                                 tck;
+  logic                                 tck = 1'b0;
   logic                                 trst_n;
   logic                                 tms;
   logic                                 tdi;
@@ -383,6 +383,14 @@ module tb_top;
     assign tdo            = 1'b0;
     assign tdo_en         = 1'b0;
 
+    // Release the reset synchronizer at time zero. From a random start it can hold
+    // rst_n_sync low, which then has no falling edge when rst_n falls, and the simulator
+    // would clear the flops behind it only at the first rising edge of clk.
+    initial begin
+      force dut.u_rst_sync.stages = '1;
+      release dut.u_rst_sync.stages;
+    end
+
     // Invert s_axis_tvalid for 1 ps at every falling edge. A registered s_axis_tready does
     // not move. The value is put back by assignment, because a released variable would
     // keep the forced value.
@@ -448,6 +456,21 @@ module tb_top;
     assign port_in_ready  = tp_in_ready;
     assign port_out_valid = tp_out_valid;
     assign port_out_data  = tp_out_data;
+
+    // Release the reset synchronizers at time zero, as in the flight top, both that of
+    // the top and those of each side of the TAP's two FIFOs
+    initial begin
+      force dut.u_rst_sync.stages = '1;
+      force dut.u_tap.u_req_fifo.u_wr_rst_sync.stages = '1;
+      force dut.u_tap.u_req_fifo.u_rd_rst_sync.stages = '1;
+      force dut.u_tap.u_rsp_fifo.u_wr_rst_sync.stages = '1;
+      force dut.u_tap.u_rsp_fifo.u_rd_rst_sync.stages = '1;
+      release dut.u_rst_sync.stages;
+      release dut.u_tap.u_req_fifo.u_wr_rst_sync.stages;
+      release dut.u_tap.u_req_fifo.u_rd_rst_sync.stages;
+      release dut.u_tap.u_rsp_fifo.u_wr_rst_sync.stages;
+      release dut.u_tap.u_rsp_fifo.u_rd_rst_sync.stages;
+    end
   end
 
   // Egress stream handshake of either master. A word on offer stays on offer, unchanged,
@@ -471,10 +494,12 @@ module tb_top;
     else $error("tp_out_valid fell or tp_out_data changed before the word was taken");
   end
 
-  // Drive every testbench-owned pin from time zero. Both resets fall at 1 ps, so the
-  // asynchronous resets see an edge even where registers start from random values.
+  // Drive every testbench-owned pin from time zero. Both resets fall at 1 ps, and the
+  // reset synchronizers are released at time zero (in g_dut), so every asynchronous reset
+  // falls at 1 ps and clears its flops even where registers start from random values, as
+  // silicon holds them clear from power-up. The clocks start low in their declarations,
+  // which gives no clock edge at time zero.
   initial begin
-    clk = 1'b0;
     rst_n = 1'b1;
     tp_in_data = '0;
     tp_in_valid = 1'b0;
@@ -491,7 +516,6 @@ module tb_top;
     pwdata = '0;
     pstrb = '0;
     pprot = '0;
-    tck = 1'b0;
     first_edge = 1'b1;
     voted_target = VOTED_NONE;
     voted_index = 0;
