@@ -1960,6 +1960,7 @@ module tb_scan_net;
     $display("scan network testbench: %0d nodes, B = %0d, %0d channels, log depth %0d, seed %0d",
              NODES, BUS, CHANNELS, DEPTH, seed);
     if (!$value$plusargs("case=%s", only)) only = "all";
+    if (only == "all" || only == "stale") case_stale_queue();
     if (only == "all" || only == "random") case_random("random_patterns", 3, 4, 24, 0, 40, 0, 1000);
     if (only == "all" || only == "straddle")
       case_random("straddle_words_and_packets", 3, 4, 30, 1, 7, 300, 600);
