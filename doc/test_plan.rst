@@ -635,7 +635,7 @@ Every case of the design review that a simulation can reach.
      - ``flight_repair_read_bound`` (cfg8)
    * - ``cp_review_n8_read_only_write``
      - N8: a write to a read-only register answered with an error
-     - ``flight_apb_read_only`` (cfg8)
+     - ``flight_apb_read_only`` (cfg8), ``regs_read_only`` (cfg0, cfg8)
    * - ``cp_review_n9_event_at_pass_end``
      - N9: an event counted in the cycle a pass frees the table
      - ``cover_ecc_storm_passes`` (cfg8)
@@ -1090,3 +1090,56 @@ seed, and now run in Verilator, which records their coverage.
 
 No random run was shortened, so every case keeps its transactions and cycles
 per seed.
+
+Tests of register, owner, reset and port rules
+----------------------------------------------
+
+The tests below check rules of the specification whose breach no cover point
+shows. Each one failed on a design that broke its rule and passes on this one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Where
+     - What it checks
+   * - ``regs_read_only``
+     - cfg0, cfg8 (``dv/tb/regs.mk``)
+     - A write to each of the 14 read-only registers of the Register map is
+       answered with an error (``pslverr`` or the TAP error flag) and leaves
+       the value unchanged
+   * - ``mbist_refused_expected``
+     - cfg0, cfg8
+     - An MBIST packet refused for its length, from the port and from the
+       mailbox, with and without ``load``, carries the source's expected
+       sequence number in its ERROR
+   * - ``power_up_idle`` (``test-top-power-up``)
+     - cfg0, cfg8, 17 start states
+     - From random register values, ``rst_n`` low for 1 to 8 cycles and no
+       traffic, no assertion fires, nothing leaves the egress port and no
+       interrupt rises
+   * - ``owner_flight_away_back``, ``owner_tap_away_back``
+     - cfg8, cfg0 (``dv/tb/owner.mk``)
+     - ``NET_OWNER`` written away and back while one STREAM is dispatched
+       abandons the partial pattern, and the next pattern lands from frame 0
+   * - ``owner_lbist_away_back``, ``owner_lbist_after_abort_in_packet``,
+       ``scan_owner_abort_in_packet``
+     - cfg0, cfg8
+     - The same inside one packet during a logic BIST run, before an LBIST,
+       and for a single hand-over to the mailbox
+   * - ``stale`` (``test-scan-net``) and
+       ``mbist_refusal_expected_numbers`` (``test-mbist``)
+     - unit testbenches
+     - The root's assertions after a reset with every operation-queue entry
+       stale, and the expected number of an MBIST refusal from each source
+   * - ``test-rdc-tap``
+     - ``dv/formal/check_rdc.py``
+     - No register of the TAP register path loads from another clock, or
+       from a register that the other domain's reset clears, except through
+       a synchronizer or the FIFO storage
+   * - ``test-sdc-budget``
+     - ``syn/check_sdc_budget.py``
+     - The SDCs of the tops and the core wrapper add up to one cycle on
+       every scan, WSP and functional path through one or two wrappers, and
+       leave no hold gap
