@@ -1095,7 +1095,9 @@ Tests of register, owner, reset and port rules
 ----------------------------------------------
 
 The tests below check rules of the specification whose breach no cover point
-shows. Each one failed on a design that broke its rule and passes on this one.
+shows. Each one but ``scan_owner_abort_in_packet``, which adds a case to
+``scan_owner_abort``, failed on a design that broke its rule and passes on
+this one.
 
 .. list-table::
    :header-rows: 1
