@@ -222,7 +222,7 @@ pnr-sim-$(1): $(PNR_DIR)/$(1)/sim/files.f $$(TOP_SIM_LIB) $$(TOP_BUILD)/rs_vecto
 	  echo "Netlist $(1): running $$$$test with seed $$$$seed, configuration $(PNR_CFG_SEL_$(1))" | tee -a $$$$log; \
 	  extra=; case $$$$test in *upset*) extra=+expect_upsets;; esac; \
 	  start=$$$$(date +%s); \
-	  timeout $(PNR_SIM_TIMEOUT) $$(call sim_run_netlist,$(abspath $(PNR_DIR)/$(1)/sim/files.f),$$(abspath $$(TOP_SIM_LIB)),tb_top,$$$$seed,$(PNR_CFG_SEL_$(1)),+test=$$$$test +seed=$$$$seed +tag=netlist $$$$extra) \
+	  timeout $(PNR_SIM_TIMEOUT) $$(call sim_run_netlist,$(abspath $(PNR_DIR)/$(1)/sim/files.f),$$(abspath $$(TOP_SIM_LIB)),tb_top,$$$$seed,$(PNR_CFG_SEL_$(1)),+test=$$$$test +seed=$$$$seed +tag=netlist -D GATES $$$$extra) \
 	    2>&1 | tee -a $$$$log; \
 	  code=$$$${PIPESTATUS[0]}; \
 	  echo "Netlist $(1): $$$$test ended with exit $$$$code after $$$$(( $$$$(date +%s) - start )) s" | tee -a $$$$log; \

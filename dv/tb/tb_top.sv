@@ -385,11 +385,14 @@ module tb_top;
 
     // Release the reset synchronizer at time zero. From a random start it can hold
     // rst_n_sync low, which then has no falling edge when rst_n falls, and the simulator
-    // would clear the flops behind it only at the first rising edge of clk.
+    // would clear the flops behind it only at the first rising edge of clk. A netlist
+    // run starts from unknown values and has no such scope.
+`ifndef GATES
     initial begin
       force dut.u_rst_sync.stages = '1;
       release dut.u_rst_sync.stages;
     end
+`endif
 
     // Invert s_axis_tvalid for 1 ps at every falling edge. A registered s_axis_tready does
     // not move. The value is put back by assignment, because a released variable would
@@ -458,7 +461,9 @@ module tb_top;
     assign port_out_data  = tp_out_data;
 
     // Release the reset synchronizers at time zero, as in the flight top, both that of
-    // the top and those of each side of the TAP's two FIFOs
+    // the top and those of each side of the TAP's two FIFOs. A netlist run starts
+    // from unknown values and has no such scopes.
+`ifndef GATES
     initial begin
       force dut.u_rst_sync.stages = '1;
       force dut.u_tap.u_req_fifo.u_wr_rst_sync.stages = '1;
@@ -471,6 +476,7 @@ module tb_top;
       release dut.u_tap.u_rsp_fifo.u_wr_rst_sync.stages;
       release dut.u_tap.u_rsp_fifo.u_rd_rst_sync.stages;
     end
+`endif
   end
 
   // Egress stream handshake of either master. A word on offer stays on offer, unchanged,
