@@ -42,7 +42,9 @@ unrun check and known weakness.
 
 - Ground top `cpn_top_ground`: a 32-bit test port with valid and ready, an
   IEEE 1149.1 TAP (IDCODE, BYPASS and register access behind Gray-coded
-  FIFOs), an OTP read port, per-core scan ports and per-macro ports.
+  FIFOs whose sides a reset of either domain clears through a handshake on
+  the other side's clock), an OTP read port, per-core scan ports and
+  per-macro ports.
 - Flight top `cpn_top_flight`: the same core behind AXI4-Stream slave and
   master ports and an APB4 slave, with TLAST, TKEEP and RS enforced on every
   packet and every response RS-coded. Both builds read `rtl/core.f`.
@@ -89,11 +91,16 @@ unrun check and known weakness.
   [Test plan](doc/test_plan.rst) of 227 cover points,
   [Coverage](doc/coverage.rst), [Formal proofs](doc/formal.rst) and mutants.
 
-This is release 1.3: the third item of the later work, IEEE 1500 core
-wrappers, added in both builds. Release 1.1 built every feature of the
-requirements and logic BIST, and release 1.2 added test compression. The
-known issues hold no data corruption and no hang, and `make pnr` passes. The
-figures below are those of release 1.2, except where a row says otherwise.
+This is release 1.3.1, release 1.3 with six corrections and no new
+feature: read-only writes to the wrapper-error registers, the expected
+sequence number of an MBIST refusal, owner changes inside one packet, the
+reset crossings of the TAP register path, assertions that read an empty
+queue, and the port budgets of the scan, WSP and functional nets. Release
+1.3 added IEEE 1500 core wrappers in both builds, the third item of the
+later work, after logic BIST (release 1.1, with every feature of the
+requirements) and test compression (release 1.2). The known issues hold no
+data corruption and no hang, and `make pnr` passes. The figures below are
+those of release 1.2, except where a row says otherwise.
 
 ## Running
 
@@ -186,20 +193,21 @@ not compare.
 | Chain bits delivered per test-port bit, compressed pattern, 8 hosts of 32 channels, L = 200 | none | 13.70 at d = 1, 3.91 at d = 8 | `make test` (`measure_compress_ratio`, configuration 2) |
 | Stream efficiency of a mixed pattern, 63 uncompressed hosts of 500-bit chains and one compressed at d = 1 | none, at most 94.0% by the specification | 93.7% | `make test` (`measure_compress_mixed`, configuration 3) |
 | EXTEST between wrapped cores linked downstream and upstream, first and last node among them | every interconnect fault found, fault-free run passing (design review W1) | a stuck-at and a wired-AND bridge each found under WS_EXTEST and WP_EXTEST at 4 and 64 nodes in both builds, with the failing shifts that the model predicts (for example 3 and 5 serial, 1 and 2 parallel at 64 nodes, ground), and no failing shift after the first pattern of a fault-free run | `make test` (`wrap_w1_extest`, configurations 0, 3, 8 and 10) |
-| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +629.4 ps by the layout estimate and +230.4 ps with ideal clocks, 171,987 cells; flight +641.4 ps and +250.6 ps, 177,986 cells | `make synth` (commit `c2fac43`) |
-| Reduced tops, largest units and the core wrapper laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all six pass, worst setup slack +420.1 ps (engine, WC), worst hold slack +8.0 ps (ground and engine, BC), every routed netlist proved equal to its RTL | `make pnr` (commits `c2fac43` and `980b211`, Layout below) |
-| Core wrapper at 256 inputs, 256 outputs, 8 internal chains and 4 WBR chains, 320 MHz | none | 5,510 cells, 682.1 um2, setup +540.7 ps and hold +11.9 ps at their worst corners | `make pnr` (commit `980b211`) |
+| Both tops at 320 MHz (3,125 ps), slow corner, default configuration | no negative setup slack | ground +641.5 ps by the layout estimate and +358.9 ps with ideal clocks, 171,898 cells; flight +632.8 ps and +215.9 ps, 178,080 cells | `make synth` (commit `21a1c6b`) |
+| Reduced tops, largest units and the core wrapper laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all six pass, worst setup slack +76.2 ps (wrapper, WC), worst hold slack +4.8 ps (wrapper, BC), every routed netlist proved equal to its RTL | `make pnr` (commit `21a1c6b`, Layout below) |
+| Scan, WSP and functional paths through one or two core wrappers | one cycle at 320 MHz, with separate minimum and maximum delays on all ports | the SDCs of both tops and the wrapper add up to at most 3,065 ps on all 52 path checks and leave no hold gap | `make test` (`test-sdc-budget`) |
+| Core wrapper at 256 inputs, 256 outputs, 8 internal chains and 4 WBR chains, 320 MHz | none | 6,554 cells, 775.3 um2, setup +76.2 ps and hold +4.8 ps at their worst corners | `make pnr` (commit `21a1c6b`) |
 | Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,606 of 4,611) and 99.0% of branches (2,161 of 2,183) in total by lcov, 87 lines excluded and none of them reached | `make coverage` (8-core CI run of `ba97e13`) |
 | Cover points of the test plan hit | every point | 227 of 227 | `make coverage` (8-core CI run of `ba97e13`) |
 | Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 57 tasks pass, among them the core wrapper's voted WIR, WS_BYPASS paths and update rule and the host's wrapper serial port (unbounded), the WSP of two hosts (bmc 40 cycles) and the root's wrapper rules (bmc 16 cycles), in 75 s on 8 cores | `make formal` (8-core CI run of `ba97e13`) |
 | Mutants killed or waived | 30 or more, at most two waived | 57 of the 58 rows that run killed, among them M54 to M59 on the core wrapper's lines (wrapper unit testbench, scan host and scan network testbenches), and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `ba97e13`) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
-out. In the run of commit `6e1f595`, by the layout estimate the latest paths run from the egress port's
-ready into the CRC of its closing words (ground) and from the packet
-buffer's output queue into the root's operation queue (flight). With ideal
-clocks they run from the merger's output queue into the egress CRC (ground)
-and through the merger's job vector (flight).
+out. In the run of commit `21a1c6b`, by the layout estimate the latest
+paths run from the root's settle count into its pattern-size product
+(ground) and from the packet buffer's output queue into the root's operation
+queue (flight). With ideal clocks they run through the root's logic BIST
+walk (ground) and through the mailbox's input count (flight).
 
 ## Layout
 
@@ -212,28 +220,53 @@ WBR chains of 128 cells (`layout_cfg_wrapper()` in `syn/cpn_layout_pkg.sv`,
 safe values 0x5A and 0x13 repeated). All six use `syn/layout/config.mk` and
 the SDCs of `syn/` (3,125 ps for `clk`, 25,000 ps for `tck`), timed after
 detailed routing at WC and BC. The wrapper has its own SDC,
-`syn/cpn_wrapper.sdc`, which gives every functional input and output a
-maximum delay of 1,200 ps, so a path through the wrapper has 665 ps, and a
-minimum delay of 200 ps in and 50 ps out.
+`syn/cpn_wrapper.sdc`.
+
+A path from a register through one or two core wrappers into another
+register must fit one cycle of 3,125 ps less the 60 ps of setup
+uncertainty, and the SDCs of the tops and the wrapper split it once, as the
+table shows. The wires of the chip get 300 ps on every net between a top's
+port and a wrapper terminal, and on every net between the functional
+terminals of two wrappers. The wrapper gives `func_in` and `func_out` a
+maximum delay of 1,685 ps and its core terminals 1,200 ps, so a functional
+path through it has 180 ps, of which the layout uses at most 104 ps at WC.
+For hold, every scan, WSP and functional net between a top and a wrapper,
+or between two wrappers, must change no earlier than 200 ps after the clock
+edge at either end. `make test` adds up every path of the table from the
+three SDCs (`test-sdc-budget`).
+
+| Path | Split of the cycle | Total |
+|---|---|---|
+| Host register to a wrapper register (`scan_in`, `scan_shift`, `scan_capture`, `scan_ce`, `wsi`, `select_wir`, `shift_wr`, `capture_wr`, `update_wr`) | top 900 ps, wires 300 ps, wrapper 1,865 ps | 3,065 ps |
+| Host register through the wrapper into the core (`wp_si` to `core_si`, and the WPP strobes to the core's) | top 900 ps, wires 300 ps, wrapper 665 ps, core 1,200 ps | 3,065 ps |
+| Core register through the wrapper to a host register (`core_so` to `wp_so`) | core 1,200 ps, wrapper 665 ps, wires 300 ps, top 900 ps | 3,065 ps |
+| Host register through the wrapper back to the host (`select_wir` to `wso`) | top 900 ps, wires 300 ps, wrapper 665 ps, wires 300 ps, top 900 ps | 3,065 ps |
+| Wrapper register to a host register (`wso`, `wp_so`) | wrapper 1,865 ps, wires 300 ps, top 900 ps | 3,065 ps |
+| Release of `wrstn` | top 1,565 ps, wires 300 ps, wrapper 1,200 ps | 3,065 ps |
+| Core register through its wrapper and the next core's wrapper into that core (`core_out` to `func_out`, `func_in` to `core_in`) | core 1,200 ps, wrapper 180 ps, wires 300 ps, wrapper 180 ps, core 1,200 ps | 3,060 ps |
+| Wrapper register to the next wrapper's register (`func_out` to `func_in`) | wrapper 1,380 ps, wires 300 ps, wrapper 1,380 ps | 3,060 ps |
 
 | Layout | Cells, area, utilization | Routed wire, DRC | Setup WC / BC | Hold WC / BC | Equivalence |
 |---|---|---|---|---|---|
-| wrapper | 5,510, 682.1 um2, 35.6% | 18,432 um, 0 violations | +540.7 / +604.9 ps | +47.6 / +11.9 ps | proved |
+| wrapper | 6,554, 775.3 um2, 39.4% | 18,282 um, 0 violations | +76.2 / +132.4 ps | +49.8 / +4.8 ps | proved |
 | root | 19,408, 2,628.3 um2, 39.7% | 62,762 um, 0 violations | +1,261.0 / +1,688.9 ps | +49.5 / +11.1 ps | proved |
-| engine | 36,914, 4,151.4 um2, 14.8% | 204,978 um, 0 violations | +420.1 / +760.5 ps | +41.1 / +8.0 ps | proved |
+| engine | 41,788, 4,537.1 um2, 16.1% | 236,924 um, 0 violations | +725.6 / +906.2 ps | +40.9 / +8.1 ps | proved |
 | loader | 43,606, 6,630.0 um2, 37.7% | 169,283 um, 0 violations | +1,112.8 / +1,625.9 ps | +30.0 / +11.5 ps | proved |
-| ground | 138,874, 20,220.8 um2, 36.9% | 586,706 um, 0 violations | +586.4 / +955.5 ps | +42.8 / +8.0 ps | proved, control rule off (two clocks) |
-| flight | 143,288, 20,805.8 um2, 36.9% | 613,686 um, 0 violations | +875.8 / +973.5 ps | +33.0 / +8.6 ps | proved, in two jobs |
+| ground | 138,693, 20,227.5 um2, 36.7% | 582,820 um, 0 violations | +430.7 / +653.5 ps | +43.7 / +7.5 ps | proved, control rule off (two clocks) |
+| flight | 143,771, 20,830.8 um2, 36.9% | 611,700 um, 0 violations | +399.5 / +641.9 ps | +41.5 / +5.8 ps | proved, in two jobs |
 
 Every net of every layout is routed and no layout has negative total slack.
-The ground and flight rows come from `make pnr` on commit `c2fac43`, and the
-other four from `make pnr` on commit `980b211`, whose only RTL difference
-from `c2fac43` is in `cpn_scan_net`, which those four do not hold (the root
-was laid out again on `c2fac43` with the same figures). The full run took
-25.2 minutes and 26.6 CPU minutes on two cores of a machine that ran other
-builds at the same time. The rows of release 1.2 came from commit `9b8db32`.
-The new wrapper serial ports of both tops got the input and output delays of
-the scan ports, and no existing line of the SDCs or clocks changed.
+Every row comes from one `make pnr` on commit `21a1c6b`, whose RTL,
+constraints and layout settings are those of this release. The layouts
+took 12.8 minutes and 26.5 CPU minutes with four cores each, on an 8-core
+machine that ran a `make JOBS=4 test` at the same time. The wrapper's
+tighter functional budget and its hold guarantee on `func_out` cost it
+about 1,000 hold buffers, and its worst setup path is now a functional
+path through it. The engine layout holds 4,874 more cells than that of
+release 1.3. Its MBIST unit takes 32 more inputs, the expected sequence
+numbers, and the layout inserted 6,586 hold buffers after the clock tree,
+many of them at ports timed against a virtual clock. The share of each in
+the growth was not traced.
 
 A layout that fails its report check (`syn/pnr_check.py`) gets no
 equivalence proof. The flight proof runs in two jobs, because the only ASAP7
@@ -256,7 +289,8 @@ The synthesized netlists of both reduced tops, started from unknown values
 in the simulator, pass `smoke`, `scan_config_upset`, `repair_root_upset`
 and `lbist_channels`, the ground one also `mem_repair_upset` (74 upsets)
 and the flight one `repair_scrub_upset`, and no control output is unknown in
-any cycle after reset (`make pnr-sim-ground`, `make pnr-sim-flight`). The
+any cycle after reset (`make pnr-sim-ground`, `make pnr-sim-flight`, run on
+the netlists of commit `21a1c6b` with the testbench of commit `e57c754`). The
 wrapper's directed netlist test, `dv/netlist/tb_wrapper.sv`, passes its
 1,783 checks on the RTL and on the synthesized and routed netlists, with no
 control output unknown in its 1,364 cycles.
