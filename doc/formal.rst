@@ -970,8 +970,8 @@ written or spoiled by a reset. The check prints one line per offending
 register with the registers it loads from, and ``PASS rdc_tap`` or
 ``FAIL rdc_tap``. It takes about a second.
 
-On release 1.3, where each FIFO side was reset by both resets at once, the
-check reports nine registers: ``busy``, ``orphan`` and the four fields of
+With FIFO sides that both resets clear at once, the check reports nine
+registers: ``busy``, ``orphan`` and the four fields of
 ``reg_req``, reset by ``rst_n``, load from FIFO registers that ``trst_n``
 clears, and ``armed``, ``lost`` and ``dr_shift``, reset by ``trst_n``, load
 from FIFO registers that ``rst_n`` clears. The check is structural. It does

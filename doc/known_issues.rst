@@ -158,7 +158,7 @@ Weaknesses
        and the verdict's body queue gives its head from a register, which
        the ground top's worst ideal-clock path then needed. Only the reduced
        tops, the units of ``make pnr`` and the core wrapper are laid out,
-       and ``make pnr`` passed on the RTL of release 1.3.
+       and ``make pnr`` passed on the RTL of this release.
        Synthesis builds for 0.8 of the period and builds the buffer trees of
        the nets to macro pins itself.
    * - Random-start simulation
