@@ -970,10 +970,10 @@ written or spoiled by a reset. The check prints one line per offending
 register with the registers it loads from, and ``PASS rdc_tap`` or
 ``FAIL rdc_tap``. It takes about a second.
 
-With FIFO sides that both resets clear at once, the check reports nine
-registers: ``busy``, ``orphan`` and the four fields of
-``reg_req``, reset by ``rst_n``, load from FIFO registers that ``trst_n``
-clears, and ``armed``, ``lost`` and ``dr_shift``, reset by ``trst_n``, load
+With FIFO sides that both resets clear at once, the check reports every
+register of ``cpn_tap`` that loads from them: ``busy``, ``orphan`` and the
+fields of ``reg_req``, reset by ``rst_n``, load from FIFO registers that
+``trst_n`` clears, and ``lost`` and ``dr_shift``, reset by ``trst_n``, load
 from FIFO registers that ``rst_n`` clears. The check is structural. It does
 not show that the clear handshake orders a request ahead of the pointers,
 which the FIFO proof shows, nor does it time a path.
