@@ -31,15 +31,17 @@ it.
      - Best figure and reason
    * - 2-core CI run on a slow machine
      - The whole ``.ci/run`` must stay under 75 minutes alone on 2 cores. On
-       one machine release 1.3 (commit ``5edb036``) took 47.9 minutes
+       one machine release 1.3.1 (commit ``56a0a90``) took 52.2 minutes
        (README, Run time). A CI machine about twice as slow would take about
-       96 minutes, over 75 and under CI's limit of 120. Costs the core
+       104 minutes, over 75 and under CI's limit of 120. Costs the core
        wrappers added and that remain: the 64-node simulator runs build the
        wrappers and the interconnect (about 340 CPU seconds more than before
        them); the top testbench exchanges every host's wrapper serial port
        with the harness at every edge even in a test with no wrapper, because
        the model takes the root's gap entries off its queue there; and mutant
-       rows M56 to M59 run their whole unit test suites, naming no case.
+       rows M56 to M59 run their whole unit test suites, naming no case. The
+       TAP FIFO's proof now follows the clear handshake and takes about 100
+       CPU seconds more.
    * - CI CPU time
      - The whole ``.ci/run`` must take at most two thirds of the CPU time of
        release 1.2's, both measured from clean clones with an empty

@@ -151,29 +151,29 @@ found with `git log -L` where the text stands more than once.
 
 ### Run time
 
-| Stage | Commit `f9939c2` (release 1.2 code), 8 cores, wall / CPU | Commit `5edb036` (release 1.3 code), 8 cores, wall / CPU | Commit `5edb036`, 2 cores, wall / CPU |
+| Stage | Commit `f481f9a` (release 1.3 code), 8 cores, wall / CPU | Commit `56a0a90` (release 1.3.1 code), 8 cores, wall / CPU | Commit `56a0a90`, 2 cores, wall / CPU |
 |---|---|---|---|
-| `make lint` | 9 s / 18 s | 8 s / 18 s | 12 s / 21 s |
-| `make elab` | 1 s / 2 s | 1 s / 2 s | 2 s / 3 s |
-| `make test` | 8.3 / 62.3 min (1,093 cases) | 8.6 / 63.5 min (1,319 cases) | 33.5 / 66.3 min (1,319 cases) |
-| `make coverage` | 72 s / 3.5 min | 69 s / 3.4 min | 100 s / 3.0 min |
-| `make formal` | 56 s / 7.1 min (45 tasks) | 64 s / 8.1 min (57 tasks) | 239 s / 7.7 min (57 tasks) |
-| `make mutants` | 2.2 / 14.7 min (52 rows) | 2.5 / 17.0 min (58 rows) | 8.5 / 16.7 min (58 rows) |
-| whole `.ci/run` | 13.1 / 88.2 min | 13.4 / 92.4 min | 47.9 / 94.2 min |
+| `make lint` | 10 s / 22 s | 9 s / 20 s | 14 s / 26 s |
+| `make elab` | 2 s / 2 s | 1 s / 2 s | 1 s / 2 s |
+| `make test` | 9.2 / 67.8 min (1,319 cases) | 9.1 / 66.9 min (1,416 cases) | 34.9 / 69.3 min (1,416 cases) |
+| `make coverage` | 74 s / 3.6 min | 65 s / 3.1 min | 115 s / 3.5 min |
+| `make formal` | 65 s / 8.2 min (57 tasks) | 78 s / 9.4 min (57 tasks) | 358 s / 11.7 min (57 tasks) |
+| `make mutants` | 2.9 / 20.1 min (58 rows) | 2.4 / 16.5 min (58 rows) | 9.1 / 18.1 min (58 rows) |
+| whole `.ci/run` | 14.6 / 100.2 min | 14.0 / 96.5 min | 52.2 / 103.0 min |
 
 Each column is one run of `.ci/run` from a clean clone with an empty `HOME`
 and compiler cache (`HOME=$(mktemp -d) CI=true bash .ci/run`) on one 8-core
-machine, nothing else running, one after another, in the order of the columns;
-the 2-core run was pinned to two cores with `taskset -c 0,1`. CPU time is
-user plus system time. The wrappers add 4.2 CPU minutes to the run before
-them, where the target is at most 10; the 512-macro parts (configuration 11),
-which the feature does not touch, took 2.1 CPU minutes less in the second
-run than in the first, so the feature's own cost is nearer 6.3. The whole
-run on 2 cores took 47.9 minutes, where the target is under 75; a machine
-about twice as slow would take about 96 (Known issues). An earlier pair of
-8-core runs on another machine gave 86.2 and 104.2 CPU minutes for the same
-two commits (history of this file), so figures from different machines do
-not compare.
+machine, nothing else running. The 2-core run came first, pinned to two
+cores with `taskset -c 0,1`, then the two 8-core runs, in the order of the
+columns. CPU time is user plus system time. The new tests add about 40 CPU
+seconds and the TAP FIFO's proof about 100, and the two 8-core runs differ
+by less than the noise between runs: an 8-core run of the same code an hour
+earlier took 119.7 CPU minutes, with every test target dearer by a fifth,
+those that the change does not touch as much as the others. The whole run
+on 2 cores took 52.2 minutes, where the target is under 75; a machine about
+twice as slow would take about 104 (Known issues). Figures from different
+machines do not compare: release 1.3's code took 92.4 CPU minutes on the
+machine of its own measurement (history of this file).
 
 ## Measured results
 
@@ -197,10 +197,10 @@ not compare.
 | Reduced tops, largest units and the core wrapper laid out, 320 MHz and TCK at 40 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | all six pass, worst setup slack +76.2 ps (wrapper, WC), worst hold slack +4.8 ps (wrapper, BC), every routed netlist proved equal to its RTL | `make pnr` (commit `21a1c6b`, Layout below) |
 | Scan, WSP and functional paths through one or two core wrappers | one cycle at 320 MHz, with separate minimum and maximum delays on all ports | the SDCs of both tops and the wrapper add up to at most 3,065 ps on all 52 path checks and leave no hold gap | `make test` (`test-sdc-budget`) |
 | Core wrapper at 256 inputs, 256 outputs, 8 internal chains and 4 WBR chains, 320 MHz | none | 6,554 cells, 775.3 um2, setup +76.2 ps and hold +4.8 ps at their worst corners | `make pnr` (commit `21a1c6b`) |
-| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,606 of 4,611) and 99.0% of branches (2,161 of 2,183) in total by lcov, 87 lines excluded and none of them reached | `make coverage` (8-core CI run of `ba97e13`) |
-| Cover points of the test plan hit | every point | 227 of 227 | `make coverage` (8-core CI run of `ba97e13`) |
-| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 57 tasks pass, among them the core wrapper's voted WIR, WS_BYPASS paths and update rule and the host's wrapper serial port (unbounded), the WSP of two hosts (bmc 40 cycles) and the root's wrapper rules (bmc 16 cycles), in 75 s on 8 cores | `make formal` (8-core CI run of `ba97e13`) |
-| Mutants killed or waived | 30 or more, at most two waived | 57 of the 58 rows that run killed, among them M54 to M59 on the core wrapper's lines (wrapper unit testbench, scan host and scan network testbenches), and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `ba97e13`) |
+| Line and branch coverage of `rtl/`, every Verilator run | at least 90% each | 99.9% of lines (4,648 of 4,653) and 99.0% of branches (2,177 of 2,199) in total by lcov, 87 lines excluded and none of them reached | `make coverage` (8-core CI run of `56a0a90`) |
+| Cover points of the test plan hit | every point | 227 of 227 | `make coverage` (8-core CI run of `56a0a90`) |
+| Formal proofs at small sizes | every proof passes, bounded proofs with their depth | 57 tasks pass, among them the core wrapper's voted WIR, WS_BYPASS paths and update rule and the host's wrapper serial port (unbounded), the WSP of two hosts (bmc 40 cycles), the root's wrapper rules (bmc 16 cycles), the TAP FIFO through its clear handshake with either reset at any step and every owner change inside one packet (unbounded), in 78 s on 8 cores | `make formal` (8-core CI run of `56a0a90`) |
+| Mutants killed or waived | 30 or more, at most two waived | 57 of the 58 rows that run killed, among them M54 to M59 on the core wrapper's lines (wrapper unit testbench, scan host and scan network testbenches), and M17 waived and proved equivalent by `make formal`. M41 left the table with its line | `make mutants` (8-core CI run of `56a0a90`) |
 
 Synthesis figures are estimates, because the full-size tops are not laid
 out. In the run of commit `21a1c6b`, by the layout estimate the latest
