@@ -857,12 +857,7 @@ RegResult Harness::reg_access(uint32_t address, bool write, uint32_t data) {
     tap_->run_idle(2);
     tap_wait();
     std::vector<bool> samples = tap_->take_samples();
-    uint64_t value = TapDriver::from_bits(samples, 0, TAP_REG_ACCESS_BITS);
-    result.data = static_cast<uint32_t>(value);
-    result.done = (value >> 32) & 1;
-    result.error = (value >> 33) & 1;
-    result.lost = (value >> 34) & 1;
-    result.zero_bits = value >> 35;
+    result = reg_access_result(TapDriver::from_bits(samples, 0, TAP_REG_ACCESS_BITS));
     if (result.done) break;
   }
   check(result.done, "no REG_ACCESS result for %s of address 0x%03x", write ? "write" : "read",

@@ -4,6 +4,16 @@
 
 namespace cpn {
 
+RegResult reg_access_result(uint64_t value) {
+  RegResult result;
+  result.data = static_cast<uint32_t>(value);
+  result.done = (value >> 32) & 1;
+  result.error = (value >> 33) & 1;
+  result.lost = (value >> 34) & 1;
+  result.zero_bits = value >> 35;
+  return result;
+}
+
 void TapDriver::half_period(bool tck_now, bool tdo, bool* tck, bool* tms, bool* tdi) {
   if (!running_) {
     *tck = tck_now;

@@ -25,6 +25,9 @@ struct RegResult {
   uint64_t zero_bits = 0;  // bits 45:35, zero by the specification
 };
 
+// The fields of one captured REG_ACCESS value
+RegResult reg_access_result(uint64_t value);
+
 // Drives tms and tdi on the falling edge of tck and samples tdo before the rising edge.
 // Sequences start and end in Run-Test/Idle.
 class TapDriver {

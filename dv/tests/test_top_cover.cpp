@@ -29,17 +29,6 @@ uint64_t reg_read_request(uint32_t address) {
   return (static_cast<uint64_t>(address & 0xFFF) << 32) | (1ull << 45);
 }
 
-// The fields of one captured REG_ACCESS value
-RegResult reg_access_result(uint64_t value) {
-  RegResult result;
-  result.data = static_cast<uint32_t>(value);
-  result.done = (value >> 32) & 1;
-  result.error = (value >> 33) & 1;
-  result.lost = (value >> 34) & 1;
-  result.zero_bits = value >> 35;
-  return result;
-}
-
 // One REG_ACCESS capture through the TAP, already in REG_ACCESS, with an optional request
 RegResult tap_capture(Harness& h, bool request, uint32_t address) {
   uint64_t shifted = request ? reg_read_request(address) : 0;

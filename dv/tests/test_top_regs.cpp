@@ -53,14 +53,8 @@ std::vector<RegResult> access_all(Harness& h, const std::vector<Access>& accesse
   h.tap_wait();
   const std::vector<bool> samples = h.tap().take_samples();
   for (size_t scan = 1; scan <= accesses.size(); ++scan) {
-    const uint64_t value = TapDriver::from_bits(samples, static_cast<int>(scan) * TAP_REG_ACCESS_BITS,
-                                                TAP_REG_ACCESS_BITS);
-    RegResult result;
-    result.data = static_cast<uint32_t>(value);
-    result.done = (value >> 32) & 1;
-    result.error = (value >> 33) & 1;
-    result.lost = (value >> 34) & 1;
-    result.zero_bits = value >> 35;
+    const RegResult result = reg_access_result(TapDriver::from_bits(
+        samples, static_cast<int>(scan) * TAP_REG_ACCESS_BITS, TAP_REG_ACCESS_BITS));
     h.check(result.done && !result.lost && result.zero_bits == 0,
             "REG_ACCESS capture %zu: done %d lost %d bits 45:35 %03llx", scan, result.done,
             result.lost, static_cast<unsigned long long>(result.zero_bits));
