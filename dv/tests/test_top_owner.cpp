@@ -37,6 +37,29 @@ bool wait_dispatch(Harness& h, uint64_t shifts_before, const char* what) {
                  "%s: the STREAM never reached a host", what);
 }
 
+// A STREAM sent with ack_req and followed until it is passed into the network
+struct DispatchedStream {
+  uint32_t seq = 0;
+  uint64_t last_word = 0;
+  bool dispatched = false;
+};
+
+// Sends the session's stream with ack_req, waits for the port to take its last word and
+// the given cycles more, then for its first shift at the pins
+DispatchedStream send_until_dispatch(ScanSession& scan, const char* what, uint64_t delay = 0) {
+  Harness& h = scan.h;
+  TxPacket form;
+  form.ack_req = true;
+  DispatchedStream sent;
+  sent.seq = h.sender().next_seq() & 0xFFFF;
+  const uint64_t shifts = h.scan().shifts_seen();
+  scan.send_stream(MAX_PAYLOAD_WORDS, form);
+  sent.last_word = wait_port_taken(h);
+  if (delay > 0) h.cycles(delay);
+  sent.dispatched = wait_dispatch(h, shifts, what);
+  return sent;
+}
+
 // Writes NET_OWNER to the mailbox and back in two register accesses, and checks that both
 // were answered before the ACK of the STREAM seq, so that they fell inside its dispatch
 void away_and_back(Harness& h, uint32_t seq, const char* what) {
@@ -125,13 +148,9 @@ CPN_TEST(scan_owner_abort_in_packet) {
 
   h.info("patterns and the first frames of one more from the port");
   add_partial(scan, 300, 1 + static_cast<int>(h.random(frames - 1)), 0.05);
-  TxPacket form;
-  form.ack_req = true;
-  const uint32_t seq = h.sender().next_seq() & 0xFFFF;
-  const uint64_t shifts = h.scan().shifts_seen();
-  scan.send_stream(MAX_PAYLOAD_WORDS, form);
-  wait_port_taken(h);
-  if (!wait_dispatch(h, shifts, "hand-over")) return;
+  const DispatchedStream sent = send_until_dispatch(scan, "hand-over");
+  if (!sent.dispatched) return;
+  const uint32_t seq = sent.seq;
   h.cycles(100 + h.random(1500));
 
   h.info("network handed to the mailbox while the STREAM is passed into the network");
@@ -183,14 +202,10 @@ CPN_TEST(owner_flight_away_back) {
 
     scan.add_patterns(2, 0.0, 0.0);
     scan.stream.resize(static_cast<size_t>(words));
-    TxPacket form;
-    form.ack_req = true;
-    const uint32_t seq = h.sender().next_seq() & 0xFFFF;
-    const uint64_t shifts = h.scan().shifts_seen();
-    scan.send_stream(MAX_PAYLOAD_WORDS, form);
-    const uint64_t last_word = wait_port_taken(h);
-    h.cycles(delay);
-    if (!wait_dispatch(h, shifts, "flight")) return;
+    const DispatchedStream sent = send_until_dispatch(scan, "flight", delay);
+    if (!sent.dispatched) return;
+    const uint32_t seq = sent.seq;
+    const uint64_t last_word = sent.last_word;
     if (h.cycle() > last_word + delay)
       h.info("  the STREAM reached host 0 only %llu cycles after its last word",
              static_cast<unsigned long long>(h.cycle() - last_word));
@@ -199,6 +214,8 @@ CPN_TEST(owner_flight_away_back) {
 
     h.info("round %d: the next pattern from frame 0 in a new STREAM", round);
     scan.add_patterns(1, 0.0, 0.0);
+    TxPacket form;
+    form.ack_req = true;
     scan.send_stream(MAX_PAYLOAD_WORDS, form);
     if (!h.check(scan.finish(20000), "round %d: the restarted pattern did not complete", round)) return;
   }
@@ -217,13 +234,9 @@ CPN_TEST(owner_tap_away_back) {
     const int whole = 1000 / frames - 1;
     h.info("round %d: %d patterns of %d frames and %d frames of one more in one STREAM", round, whole, frames, part);
     add_partial(scan, whole, part, 0.05);
-    TxPacket form;
-    form.ack_req = true;
-    const uint32_t seq = h.sender().next_seq() & 0xFFFF;
-    const uint64_t shifts = h.scan().shifts_seen();
-    scan.send_stream(MAX_PAYLOAD_WORDS, form);
-    wait_port_taken(h);
-    if (!wait_dispatch(h, shifts, "TAP")) return;
+    const DispatchedStream sent = send_until_dispatch(scan, "TAP");
+    if (!sent.dispatched) return;
+    const uint32_t seq = sent.seq;
     h.cycles(100 + h.random(2000));
     away_and_back(h, seq, "TAP");
     h.check(h.wait_ack(seq, 200000).has_value(), "no ACK for the STREAM seq %u", seq);
@@ -310,13 +323,9 @@ CPN_TEST(owner_lbist_after_abort_in_packet) {
 
   h.info("patterns and half of one more, and the network to the mailbox and back inside the STREAM");
   add_partial(scan, 300, 1 + static_cast<int>(h.random(frames - 1)), 0.0);
-  TxPacket form;
-  form.ack_req = true;
-  const uint32_t seq = h.sender().next_seq() & 0xFFFF;
-  const uint64_t shifts = h.scan().shifts_seen();
-  scan.send_stream(MAX_PAYLOAD_WORDS, form);
-  wait_port_taken(h);
-  if (!wait_dispatch(h, shifts, "LBIST behind")) return;
+  const DispatchedStream sent = send_until_dispatch(scan, "LBIST behind");
+  if (!sent.dispatched) return;
+  const uint32_t seq = sent.seq;
   h.cycles(100 + h.random(1500));
   away_and_back(h, seq, "LBIST behind");
 
